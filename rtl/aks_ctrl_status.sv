@@ -1,0 +1,765 @@
+// ============================================================================
+// aks_ctrl_status.sv
+// Control port, registers, command and status FIFOs, counters
+// ============================================================================
+
+`include "aks_assert.svh"
+
+module aks_ctrl_status
+  import aks_lpm_pkg::*;
+#(
+    parameter int unsigned STREAM_COUNT = 1,
+    parameter int unsigned VRF_COUNT    = 1,
+    parameter int unsigned GROUP_COUNT  = GROUP_MAX
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // AXI4-Lite slave
+    input  logic        [   REG_ADDR_W-1:0] s_axil_awaddr_i,
+    input  logic        [              2:0] s_axil_awprot_i,
+    input  logic                            s_axil_awvalid_i,
+    output logic                            s_axil_awready_o,
+    input  logic        [             31:0] s_axil_wdata_i,
+    input  logic        [              3:0] s_axil_wstrb_i,
+    input  logic                            s_axil_wvalid_i,
+    output logic                            s_axil_wready_o,
+    output logic        [              1:0] s_axil_bresp_o,
+    output logic                            s_axil_bvalid_o,
+    input  logic                            s_axil_bready_i,
+    input  logic        [   REG_ADDR_W-1:0] s_axil_araddr_i,
+    input  logic        [              2:0] s_axil_arprot_i,
+    input  logic                            s_axil_arvalid_i,
+    output logic                            s_axil_arready_o,
+    output logic        [             31:0] s_axil_rdata_o,
+    output logic        [              1:0] s_axil_rresp_o,
+    output logic                            s_axil_rvalid_o,
+    input  logic                            s_axil_rready_i,
+    // Configuration
+    output logic                            enable_o,
+    output logic        [ TABLE_BASE_W-1:0] table_base_o,
+    output logic        [ GROUP_BASE_W-1:0] group_base_o,
+    // Command FIFO head
+    output logic                            cmd_valid_o,
+    output cmd_t                            cmd_o,
+    input  logic                            cmd_ready_i,
+    // Status FIFO reservation and push
+    output logic                            st_room_o,
+    input  logic                            st_reserve_i,
+    input  logic                            st_push_i,
+    input  status_t                         st_i,
+    // Default routes
+    input  logic                            dflt_we_i,
+    input  logic        [        VRF_W-1:0] dflt_vrf_i,
+    input  dflt_route_t                     dflt_i,
+    output dflt_route_t [      VRF_MAX-1:0] default_route_o,
+    // Counter events
+    input  logic        [ STREAM_COUNT-1:0] key_taken_i,
+    input  logic        [ STREAM_COUNT-1:0] release_i,
+    input  res_status_e                     release_status_i,
+    input  logic        [GROUP_COUNT_W-1:0] groups_free_i,
+    input  logic        [GROUP_COUNT_W-1:0] groups_allocated_i,
+    input  logic        [GROUP_COUNT_W-1:0] groups_quarantined_i,
+    input  logic                            lost_group_i,
+    input  logic                            alloc_ready_i,
+    // Idle of the lookup and update paths
+    input  logic                            lookup_idle_i,
+    input  logic                            update_idle_i,
+    // Interrupt
+    output logic                            irq_o
+);
+
+  // ==========================================================================
+  // Register fields
+  // ==========================================================================
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned CODE_COUNT = 5;
+  localparam int unsigned CODE_SLOTS = 8;
+  localparam int unsigned CMD_LEVEL_W = $clog2(CMD_FIFO_DEPTH + 1);
+  localparam int unsigned ST_LEVEL_W = $clog2(STATUS_FIFO_DEPTH + 1);
+
+  localparam int unsigned BUILD_VERSION_LSB = 16;
+  localparam int unsigned BUILD_VRF_LSB = 8;
+  localparam int unsigned BUILD_STREAM_LSB = 0;
+  localparam int unsigned CTRL_ENABLE_BIT = 0;
+  localparam int unsigned STATUS_IDLE_BIT = 0;
+  localparam int unsigned STATUS_ALLOC_READY_BIT = 1;
+  localparam int unsigned CMD_OP_BIT = 0;
+  localparam int unsigned CMD_VRF_LSB = 8;
+  localparam int unsigned CMD_LENGTH_LSB = 16;
+  localparam int unsigned CMD_COVER_LENGTH_LSB = 24;
+  localparam int unsigned LEVEL_CMD_LSB = 0;
+  localparam int unsigned LEVEL_STATUS_LSB = 8;
+  localparam int unsigned LEVEL_SEQ_LSB = 16;
+  localparam int unsigned POP_VALID_BIT = 31;
+  localparam int unsigned POP_CODE_LSB = 24;
+  localparam int unsigned POP_SEQ_LSB = 0;
+  localparam int unsigned INT_W = 3;
+  localparam int unsigned INT_CMD_STATUS_BIT = 0;
+  localparam int unsigned INT_CMD_FAILED_BIT = 1;
+  localparam int unsigned INT_LOOKUP_ERROR_BIT = 2;
+  localparam int unsigned ROUTE_VALID_BIT = 31;
+
+  localparam logic [3:0] WSTRB_FULL = 4'hF;
+
+  // ==========================================================================
+  // Write channel
+  // ==========================================================================
+  logic                  aw_ready_q;
+  logic                  aw_held_q;
+  logic                  aw_held_d;
+  logic [REG_ADDR_W-1:0] aw_addr_q;
+  logic                  w_ready_q;
+  logic                  w_held_q;
+  logic                  w_held_d;
+  logic [    WORD_W-1:0] w_data_q;
+  logic [           3:0] w_strb_q;
+  logic                  b_valid_q;
+  logic                  b_valid_d;
+  logic [           1:0] b_resp_q;
+  logic                  aw_fire;
+  logic                  w_fire;
+  logic                  b_fire;
+  logic                  write_go;
+  logic                  write_error;
+
+  assign aw_fire = s_axil_awvalid_i && aw_ready_q;
+  assign w_fire = s_axil_wvalid_i && w_ready_q;
+  assign b_fire = b_valid_q && s_axil_bready_i;
+  assign write_go = aw_held_q && w_held_q;
+
+  assign aw_held_d = (aw_held_q && !write_go) || aw_fire;
+  assign w_held_d = (w_held_q && !write_go) || w_fire;
+  assign b_valid_d = (b_valid_q && !b_fire) || write_go;
+
+  // Ready returns only after the response, so one write is outstanding
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_ready_q <= 1'b0;
+      w_ready_q  <= 1'b0;
+      aw_held_q  <= 1'b0;
+      w_held_q   <= 1'b0;
+      b_valid_q  <= 1'b0;
+      b_resp_q   <= AXI_RESP_OKAY;
+    end else begin
+      aw_ready_q <= !aw_held_d && !b_valid_d;
+      w_ready_q  <= !w_held_d && !b_valid_d;
+      aw_held_q  <= aw_held_d;
+      w_held_q   <= w_held_d;
+      b_valid_q  <= b_valid_d;
+      if (write_go) begin
+        b_resp_q <= write_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_fire) begin
+      aw_addr_q <= s_axil_awaddr_i;
+    end
+    if (w_fire) begin
+      w_data_q <= s_axil_wdata_i;
+      w_strb_q <= s_axil_wstrb_i;
+    end
+  end
+
+  assign s_axil_awready_o = aw_ready_q;
+  assign s_axil_wready_o  = w_ready_q;
+  assign s_axil_bvalid_o  = b_valid_q;
+  assign s_axil_bresp_o   = b_resp_q;
+
+  // ==========================================================================
+  // Write decode
+  // ==========================================================================
+  logic enable_q;
+  logic idle_q;
+  logic cmd_push_ready;
+  logic base_locked;
+  logic sel_ctrl;
+  logic sel_table_base;
+  logic sel_group_base;
+  logic sel_cmd_ctrl;
+  logic sel_cmd_prefix;
+  logic sel_cmd_next_hop;
+  logic sel_cmd_cover_next_hop;
+  logic sel_cmd_push;
+  logic sel_int_status;
+  logic sel_int_enable;
+
+  assign base_locked = enable_q || !idle_q;
+
+  always_comb begin
+    write_error            = 1'b0;
+    sel_ctrl               = 1'b0;
+    sel_table_base         = 1'b0;
+    sel_group_base         = 1'b0;
+    sel_cmd_ctrl           = 1'b0;
+    sel_cmd_prefix         = 1'b0;
+    sel_cmd_next_hop       = 1'b0;
+    sel_cmd_cover_next_hop = 1'b0;
+    sel_cmd_push           = 1'b0;
+    sel_int_status         = 1'b0;
+    sel_int_enable         = 1'b0;
+    if (w_strb_q != WSTRB_FULL) begin
+      write_error = 1'b1;
+    end else begin
+      case (aw_addr_q)
+        REG_CTRL:               sel_ctrl = 1'b1;
+        REG_TABLE_BASE: begin
+          write_error    = base_locked;
+          sel_table_base = !base_locked;
+        end
+        REG_GROUP_BASE: begin
+          write_error    = base_locked;
+          sel_group_base = !base_locked;
+        end
+        REG_CMD_CTRL:           sel_cmd_ctrl = 1'b1;
+        REG_CMD_PREFIX:         sel_cmd_prefix = 1'b1;
+        REG_CMD_NEXT_HOP:       sel_cmd_next_hop = 1'b1;
+        REG_CMD_COVER_NEXT_HOP: sel_cmd_cover_next_hop = 1'b1;
+        REG_CMD_PUSH: begin
+          write_error  = !cmd_push_ready;
+          sel_cmd_push = cmd_push_ready;
+        end
+        REG_INT_STATUS:         sel_int_status = 1'b1;
+        REG_INT_ENABLE:         sel_int_enable = 1'b1;
+        default:                write_error = 1'b1;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Configuration and command staging registers
+  // ==========================================================================
+  logic    [TABLE_BASE_W-1:0] table_base_q;
+  logic    [GROUP_BASE_W-1:0] group_base_q;
+  cmd_op_e                    cmd_op_q;
+  logic    [       VRF_W-1:0] cmd_vrf_q;
+  logic    [     DEPTH_W-1:0] cmd_length_q;
+  logic    [     DEPTH_W-1:0] cmd_cover_length_q;
+  logic    [            31:0] cmd_prefix_q;
+  logic    [  NEXT_HOP_W-1:0] cmd_next_hop_q;
+  logic    [  NEXT_HOP_W-1:0] cmd_cover_next_hop_q;
+  logic    [       SEQ_W-1:0] cmd_seq_q;
+  logic    [       INT_W-1:0] int_enable_q;
+  logic                       cmd_push;
+
+  assign cmd_push = write_go && sel_cmd_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q             <= 1'b0;
+      table_base_q         <= '0;
+      group_base_q         <= '0;
+      cmd_op_q             <= CMD_ADD;
+      cmd_vrf_q            <= '0;
+      cmd_length_q         <= '0;
+      cmd_cover_length_q   <= '0;
+      cmd_prefix_q         <= '0;
+      cmd_next_hop_q       <= '0;
+      cmd_cover_next_hop_q <= '0;
+      cmd_seq_q            <= '0;
+      int_enable_q         <= '0;
+    end else begin
+      if (write_go && sel_ctrl) begin
+        enable_q <= w_data_q[CTRL_ENABLE_BIT];
+      end
+      if (write_go && sel_table_base) begin
+        table_base_q <= w_data_q[TABLE_BASE_W-1:0];
+      end
+      if (write_go && sel_group_base) begin
+        group_base_q <= w_data_q[GROUP_BASE_W-1:0];
+      end
+      if (write_go && sel_cmd_ctrl) begin
+        cmd_op_q           <= cmd_op_e'(w_data_q[CMD_OP_BIT]);
+        cmd_vrf_q          <= w_data_q[CMD_VRF_LSB+:VRF_W];
+        cmd_length_q       <= w_data_q[CMD_LENGTH_LSB+:DEPTH_W];
+        cmd_cover_length_q <= w_data_q[CMD_COVER_LENGTH_LSB+:DEPTH_W];
+      end
+      if (write_go && sel_cmd_prefix) begin
+        cmd_prefix_q <= w_data_q;
+      end
+      if (write_go && sel_cmd_next_hop) begin
+        cmd_next_hop_q <= w_data_q[NEXT_HOP_W-1:0];
+      end
+      if (write_go && sel_cmd_cover_next_hop) begin
+        cmd_cover_next_hop_q <= w_data_q[NEXT_HOP_W-1:0];
+      end
+      if (cmd_push) begin
+        cmd_seq_q <= cmd_seq_q + 1'b1;
+      end
+      if (write_go && sel_int_enable) begin
+        int_enable_q <= w_data_q[INT_W-1:0];
+      end
+    end
+  end
+
+  assign enable_o     = enable_q;
+  assign table_base_o = table_base_q;
+  assign group_base_o = group_base_q;
+
+  // ==========================================================================
+  // Command FIFO
+  // ==========================================================================
+  cmd_t                   cmd_staged;
+  logic [CMD_LEVEL_W-1:0] cmd_level;
+
+  assign cmd_staged = '{
+          op: cmd_op_q,
+          vrf: cmd_vrf_q,
+          prefix: cmd_prefix_q,
+          length: cmd_length_q,
+          next_hop: cmd_next_hop_q,
+          cover_length: cmd_cover_length_q,
+          cover_next_hop: cmd_cover_next_hop_q,
+          seq: cmd_seq_q
+      };
+
+  aks_fifo #(
+      .WIDTH($bits(cmd_t)),
+      .DEPTH(CMD_FIFO_DEPTH)
+  ) u_cmd_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(cmd_push),
+      .push_ready_o(cmd_push_ready),
+      .push_data_i (cmd_staged),
+      .pop_valid_o (cmd_valid_o),
+      .pop_ready_i (cmd_ready_i),
+      .pop_data_o  (cmd_o),
+      .level_o     (cmd_level)
+  );
+
+  // ==========================================================================
+  // Status FIFO with reservation
+  // ==========================================================================
+  logic                     st_pop;
+  logic                     st_head_valid;
+  status_t                  st_head;
+  logic                     st_push_ready;
+  logic    [ST_LEVEL_W-1:0] st_level;
+  logic    [ST_LEVEL_W-1:0] st_reserved_q;
+  logic    [ST_LEVEL_W-1:0] st_reserved_d;
+  logic    [ST_LEVEL_W-1:0] st_occupied_q;
+  logic    [ST_LEVEL_W-1:0] st_occupied_d;
+  logic                     st_room_q;
+
+  aks_fifo #(
+      .WIDTH($bits(status_t)),
+      .DEPTH(STATUS_FIFO_DEPTH)
+  ) u_status_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(st_push_i),
+      .push_ready_o(st_push_ready),
+      .push_data_i (st_i),
+      .pop_valid_o (st_head_valid),
+      .pop_ready_i (st_pop),
+      .pop_data_o  (st_head),
+      .level_o     (st_level)
+  );
+
+  // An entry counts as occupied from its reservation until it is popped
+  always_comb begin
+    st_reserved_d = st_reserved_q + ST_LEVEL_W'(st_reserve_i) - ST_LEVEL_W'(st_push_i);
+    st_occupied_d = st_occupied_q + ST_LEVEL_W'(st_reserve_i) - ST_LEVEL_W'(st_pop);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_reserved_q <= '0;
+      st_occupied_q <= '0;
+      st_room_q     <= 1'b0;
+    end else begin
+      st_reserved_q <= st_reserved_d;
+      st_occupied_q <= st_occupied_d;
+      st_room_q     <= (st_occupied_d < ST_LEVEL_W'(STATUS_FIFO_DEPTH));
+    end
+  end
+
+  assign st_room_o = st_room_q;
+
+  // ==========================================================================
+  // Default routes
+  // ==========================================================================
+  dflt_route_t [VRF_MAX-1:0] default_route_q;
+
+  for (genvar v = 0; v < VRF_MAX; v++) begin : g_route
+    if (v < VRF_COUNT) begin : g_used
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          default_route_q[v] <= '0;
+        end else if (dflt_we_i && dflt_vrf_i == VRF_W'(v)) begin
+          default_route_q[v] <= dflt_i;
+        end
+      end
+    end else begin : g_unused
+      assign default_route_q[v] = '0;
+    end
+  end
+
+  assign default_route_o = default_route_q;
+
+  // ==========================================================================
+  // Event capture and status inputs
+  // ==========================================================================
+  logic        [ STREAM_COUNT-1:0] key_taken_q;
+  logic        [ STREAM_COUNT-1:0] release_q;
+  res_status_e                     release_status_q;
+  logic                            st_push_q;
+  cmd_status_e                     st_code_q;
+  logic                            lost_group_q;
+  logic        [GROUP_COUNT_W-1:0] groups_free_q;
+  logic        [GROUP_COUNT_W-1:0] groups_allocated_q;
+  logic        [GROUP_COUNT_W-1:0] groups_quarantined_q;
+  logic                            alloc_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_taken_q          <= '0;
+      release_q            <= '0;
+      release_status_q     <= RES_MISS;
+      st_push_q            <= 1'b0;
+      st_code_q            <= ST_OK;
+      lost_group_q         <= 1'b0;
+      groups_free_q        <= '0;
+      groups_allocated_q   <= '0;
+      groups_quarantined_q <= '0;
+      alloc_ready_q        <= 1'b0;
+      idle_q               <= 1'b0;
+    end else begin
+      key_taken_q          <= key_taken_i;
+      release_q            <= release_i;
+      release_status_q     <= release_status_i;
+      st_push_q            <= st_push_i;
+      st_code_q            <= st_i.code;
+      lost_group_q         <= lost_group_i;
+      groups_free_q        <= groups_free_i;
+      groups_allocated_q   <= groups_allocated_i;
+      groups_quarantined_q <= groups_quarantined_i;
+      alloc_ready_q        <= alloc_ready_i;
+      idle_q               <= lookup_idle_i && update_idle_i && (cmd_level == '0);
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  logic [STREAM_MAX-1:0][COUNTER_W-1:0] keys_in_q;
+  logic [STREAM_MAX-1:0][COUNTER_W-1:0] results_out_q;
+  logic [CODE_SLOTS-1:0][COUNTER_W-1:0] cmd_done_q;
+  logic [ COUNTER_W-1:0]                hits_q;
+  logic [ COUNTER_W-1:0]                misses_q;
+  logic [ COUNTER_W-1:0]                lookup_errors_q;
+  logic [ COUNTER_W-1:0]                groups_lost_q;
+  logic                                 released;
+
+  assign released = (release_q != '0);
+
+  for (genvar s = 0; s < STREAM_MAX; s++) begin : g_stream_count
+    if (s < STREAM_COUNT) begin : g_used
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          keys_in_q[s]     <= '0;
+          results_out_q[s] <= '0;
+        end else begin
+          keys_in_q[s]     <= keys_in_q[s] + COUNTER_W'(key_taken_q[s]);
+          results_out_q[s] <= results_out_q[s] + COUNTER_W'(release_q[s]);
+        end
+      end
+    end else begin : g_unused
+      assign keys_in_q[s]     = '0;
+      assign results_out_q[s] = '0;
+    end
+  end
+
+  for (genvar c = 0; c < CODE_SLOTS; c++) begin : g_code_count
+    if (c < CODE_COUNT) begin : g_used
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          cmd_done_q[c] <= '0;
+        end else if (st_push_q && st_code_q == cmd_status_e'(c)) begin
+          cmd_done_q[c] <= cmd_done_q[c] + 1'b1;
+        end
+      end
+    end else begin : g_unused
+      assign cmd_done_q[c] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hits_q          <= '0;
+      misses_q        <= '0;
+      lookup_errors_q <= '0;
+      groups_lost_q   <= '0;
+    end else begin
+      if (released && release_status_q == RES_HIT) begin
+        hits_q <= hits_q + 1'b1;
+      end
+      if (released && release_status_q == RES_MISS) begin
+        misses_q <= misses_q + 1'b1;
+      end
+      if (released && release_status_q == RES_MEM_ERROR) begin
+        lookup_errors_q <= lookup_errors_q + 1'b1;
+      end
+      if (lost_group_q) begin
+        groups_lost_q <= groups_lost_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Interrupt
+  // ==========================================================================
+  logic             cmd_failed_q;
+  logic             cmd_failed_d;
+  logic             lookup_error_q;
+  logic             lookup_error_d;
+  logic             irq_q;
+  logic [INT_W-1:0] int_status;
+
+  // A status or error arriving with the clearing write stays set
+  always_comb begin
+    cmd_failed_d   = cmd_failed_q;
+    lookup_error_d = lookup_error_q;
+    if (write_go && sel_int_status) begin
+      cmd_failed_d   = cmd_failed_q && !w_data_q[INT_CMD_FAILED_BIT];
+      lookup_error_d = lookup_error_q && !w_data_q[INT_LOOKUP_ERROR_BIT];
+    end
+    if (st_push_i && st_i.code != ST_OK) begin
+      cmd_failed_d = 1'b1;
+    end
+    if ((release_i != '0) && release_status_i == RES_MEM_ERROR) begin
+      lookup_error_d = 1'b1;
+    end
+  end
+
+  assign int_status[INT_CMD_STATUS_BIT]   = st_head_valid;
+  assign int_status[INT_CMD_FAILED_BIT]   = cmd_failed_q;
+  assign int_status[INT_LOOKUP_ERROR_BIT] = lookup_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_failed_q   <= 1'b0;
+      lookup_error_q <= 1'b0;
+      irq_q          <= 1'b0;
+    end else begin
+      cmd_failed_q   <= cmd_failed_d;
+      lookup_error_q <= lookup_error_d;
+      irq_q          <= |(int_status & int_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // ==========================================================================
+  // Read channel
+  // ==========================================================================
+  logic                  ar_ready_q;
+  logic                  ar_held_q;
+  logic                  ar_held_d;
+  logic [REG_ADDR_W-1:0] ar_addr_q;
+  logic                  r_valid_q;
+  logic                  r_valid_d;
+  logic [    WORD_W-1:0] r_data_q;
+  logic [           1:0] r_resp_q;
+  logic                  ar_fire;
+  logic                  r_fire;
+  logic                  read_go;
+  logic [    WORD_W-1:0] read_data;
+  logic                  read_hit;
+  logic                  read_pop;
+
+  assign ar_fire   = s_axil_arvalid_i && ar_ready_q;
+  assign r_fire    = r_valid_q && s_axil_rready_i;
+  assign read_go   = ar_held_q;
+
+  assign ar_held_d = (ar_held_q && !read_go) || ar_fire;
+  assign r_valid_d = (r_valid_q && !r_fire) || read_go;
+  assign st_pop    = read_go && read_pop && st_head_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_ready_q <= 1'b0;
+      ar_held_q  <= 1'b0;
+      r_valid_q  <= 1'b0;
+      r_data_q   <= '0;
+      r_resp_q   <= AXI_RESP_OKAY;
+    end else begin
+      ar_ready_q <= !ar_held_d && !r_valid_d;
+      ar_held_q  <= ar_held_d;
+      r_valid_q  <= r_valid_d;
+      if (read_go) begin
+        r_data_q <= read_data;
+        r_resp_q <= read_hit ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_fire) begin
+      ar_addr_q <= s_axil_araddr_i;
+    end
+  end
+
+  assign s_axil_arready_o = ar_ready_q;
+  assign s_axil_rvalid_o  = r_valid_q;
+  assign s_axil_rdata_o   = r_data_q;
+  assign s_axil_rresp_o   = r_resp_q;
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  localparam int unsigned ROUTE_INDEX_W = $clog2(VRF_MAX);
+  localparam int unsigned STREAM_INDEX_W = $clog2(STREAM_MAX);
+  localparam int unsigned CODE_INDEX_W = $clog2(CODE_SLOTS);
+  localparam int unsigned ROUTE_BLOCK_LSB = ROUTE_INDEX_W + 2;
+  localparam int unsigned STREAM_BLOCK_LSB = STREAM_INDEX_W + 2;
+  localparam int unsigned CODE_BLOCK_LSB = CODE_INDEX_W + 2;
+
+  logic [VRF_MAX-1:0][WORD_W-1:0] route_word;
+  logic [ WORD_W-1:0]             build_word;
+  logic [ WORD_W-1:0]             cmd_ctrl_word;
+  logic [ WORD_W-1:0]             cmd_level_word;
+  logic [ WORD_W-1:0]             pop_word;
+
+  for (genvar v = 0; v < VRF_MAX; v++) begin : g_route_word
+    always_comb begin
+      route_word[v]                  = '0;
+      route_word[v][ROUTE_VALID_BIT] = default_route_q[v].valid;
+      route_word[v][NEXT_HOP_W-1:0]  = default_route_q[v].next_hop;
+    end
+  end
+
+  always_comb begin
+    build_word                                   = '0;
+    build_word[BUILD_VERSION_LSB+:16]            = VERSION_VALUE;
+    build_word[BUILD_VRF_LSB+:8]                 = 8'(VRF_COUNT);
+    build_word[BUILD_STREAM_LSB+:8]              = 8'(STREAM_COUNT);
+
+    cmd_ctrl_word                                = '0;
+    cmd_ctrl_word[CMD_OP_BIT]                    = cmd_op_q;
+    cmd_ctrl_word[CMD_VRF_LSB+:VRF_W]            = cmd_vrf_q;
+    cmd_ctrl_word[CMD_LENGTH_LSB+:DEPTH_W]       = cmd_length_q;
+    cmd_ctrl_word[CMD_COVER_LENGTH_LSB+:DEPTH_W] = cmd_cover_length_q;
+
+    cmd_level_word                               = '0;
+    cmd_level_word[LEVEL_CMD_LSB+:CMD_LEVEL_W]   = cmd_level;
+    cmd_level_word[LEVEL_STATUS_LSB+:ST_LEVEL_W] = st_level;
+    cmd_level_word[LEVEL_SEQ_LSB+:SEQ_W]         = cmd_seq_q;
+
+    pop_word                                     = '0;
+    pop_word[POP_VALID_BIT]                      = st_head_valid;
+    if (st_head_valid) begin
+      pop_word[POP_CODE_LSB+:$bits(cmd_status_e)] = st_head.code;
+      pop_word[POP_SEQ_LSB+:SEQ_W]                = st_head.seq;
+    end
+  end
+
+  // Register arrays are decoded by block, single registers by full address
+  always_comb begin
+    read_data = '0;
+    read_hit  = 1'b1;
+    read_pop  = 1'b0;
+    if (ar_addr_q[1:0] != 2'b00) begin
+      read_hit = 1'b0;
+    end else if (ar_addr_q[REG_ADDR_W-1:ROUTE_BLOCK_LSB]
+                 == REG_DEFAULT_ROUTE[REG_ADDR_W-1:ROUTE_BLOCK_LSB]) begin
+      read_data = route_word[ar_addr_q[2+:ROUTE_INDEX_W]];
+    end else if (ar_addr_q[REG_ADDR_W-1:STREAM_BLOCK_LSB]
+                 == REG_KEYS_IN[REG_ADDR_W-1:STREAM_BLOCK_LSB]) begin
+      read_data = keys_in_q[ar_addr_q[2+:STREAM_INDEX_W]];
+    end else if (ar_addr_q[REG_ADDR_W-1:STREAM_BLOCK_LSB]
+                 == REG_RESULTS_OUT[REG_ADDR_W-1:STREAM_BLOCK_LSB]) begin
+      read_data = results_out_q[ar_addr_q[2+:STREAM_INDEX_W]];
+    end else if (ar_addr_q[REG_ADDR_W-1:CODE_BLOCK_LSB]
+                 == REG_CMD_DONE[REG_ADDR_W-1:CODE_BLOCK_LSB]) begin
+      read_hit  = (ar_addr_q[2+:CODE_INDEX_W] < CODE_INDEX_W'(CODE_COUNT));
+      read_data = cmd_done_q[ar_addr_q[2+:CODE_INDEX_W]];
+    end else begin
+      case (ar_addr_q)
+        REG_ID:                 read_data = ID_VALUE;
+        REG_BUILD:              read_data = build_word;
+        REG_GROUP_COUNT:        read_data = WORD_W'(GROUP_COUNT);
+        REG_CTRL:               read_data = WORD_W'(enable_q);
+        REG_STATUS: begin
+          read_data[STATUS_IDLE_BIT]        = idle_q;
+          read_data[STATUS_ALLOC_READY_BIT] = alloc_ready_q;
+        end
+        REG_TABLE_BASE:         read_data = WORD_W'(table_base_q);
+        REG_GROUP_BASE:         read_data = WORD_W'(group_base_q);
+        REG_CMD_CTRL:           read_data = cmd_ctrl_word;
+        REG_CMD_PREFIX:         read_data = cmd_prefix_q;
+        REG_CMD_NEXT_HOP:       read_data = WORD_W'(cmd_next_hop_q);
+        REG_CMD_COVER_NEXT_HOP: read_data = WORD_W'(cmd_cover_next_hop_q);
+        REG_CMD_PUSH:           read_data = '0;
+        REG_CMD_LEVEL:          read_data = cmd_level_word;
+        REG_STATUS_POP: begin
+          read_data = pop_word;
+          read_pop  = 1'b1;
+        end
+        REG_INT_STATUS:         read_data = WORD_W'(int_status);
+        REG_INT_ENABLE:         read_data = WORD_W'(int_enable_q);
+        REG_HITS:               read_data = hits_q;
+        REG_MISSES:             read_data = misses_q;
+        REG_LOOKUP_ERRORS:      read_data = lookup_errors_q;
+        REG_GROUPS_FREE:        read_data = WORD_W'(groups_free_q);
+        REG_GROUPS_ALLOCATED:   read_data = WORD_W'(groups_allocated_q);
+        REG_GROUPS_QUARANTINED: read_data = WORD_W'(groups_quarantined_q);
+        REG_GROUPS_LOST:        read_data = groups_lost_q;
+        default:                read_hit = 1'b0;
+      endcase
+    end
+    if (!read_hit) begin
+      read_data = '0;
+    end
+  end
+
+  // Protection bits carry no meaning for this slave
+  logic prot_unused;
+  assign prot_unused = ^{s_axil_awprot_i, s_axil_arprot_i};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `AKS_ASSERT_STATIC(streams_in_range_a, STREAM_COUNT >= 1 && STREAM_COUNT <= STREAM_MAX)
+  `AKS_ASSERT_STATIC(vrfs_in_range_a, VRF_COUNT >= 1 && VRF_COUNT <= VRF_MAX)
+  `AKS_ASSERT_STATIC(groups_in_range_a, GROUP_COUNT >= 1 && GROUP_COUNT <= GROUP_MAX)
+  `AKS_ASSERT_STATIC(route_block_aligned_a, REG_DEFAULT_ROUTE[ROUTE_BLOCK_LSB-1:0] == '0)
+  `AKS_ASSERT_STATIC(keys_block_aligned_a, REG_KEYS_IN[STREAM_BLOCK_LSB-1:0] == '0)
+  `AKS_ASSERT_STATIC(results_block_aligned_a, REG_RESULTS_OUT[STREAM_BLOCK_LSB-1:0] == '0)
+  `AKS_ASSERT_STATIC(code_block_aligned_a, REG_CMD_DONE[CODE_BLOCK_LSB-1:0] == '0)
+
+  // Host side of the control port
+  `AKS_ASSERT_HANDSHAKE(aw_hold_a, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i)
+  `AKS_ASSERT_HANDSHAKE(w_hold_a, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i, s_axil_wstrb_i
+                        })
+  `AKS_ASSERT_HANDSHAKE(ar_hold_a, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i)
+
+  // Slave side of the control port
+  `AKS_ASSERT_HANDSHAKE(b_hold_a, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
+  `AKS_ASSERT_HANDSHAKE(r_hold_a, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o
+                        })
+  `AKS_ASSERT_NEVER(write_while_response_a, write_go && b_valid_q)
+  `AKS_ASSERT_NEVER(read_while_response_a, read_go && r_valid_q)
+  `AKS_ASSERT_NEVER(write_ready_while_held_a, (aw_ready_q && aw_held_q) || (w_ready_q && w_held_q))
+  `AKS_ASSERT_KNOWN(axil_valid_known_a, {s_axil_bvalid_o, s_axil_rvalid_o, irq_o})
+  `AKS_ASSERT_KNOWN(axil_ready_known_a, {s_axil_awready_o, s_axil_wready_o, s_axil_arready_o})
+
+  // Command and status FIFOs
+  `AKS_ASSERT_NEVER(cmd_overflow_a, cmd_push && !cmd_push_ready)
+  `AKS_ASSERT_NEVER(status_overflow_a, st_push_i && !st_push_ready)
+  `AKS_ASSERT_NEVER(reserve_without_room_a, st_reserve_i && !st_room_q)
+  `AKS_ASSERT_NEVER(push_without_reservation_a, st_push_i && st_reserved_q == '0)
+  `AKS_ASSERT(reservation_balance_a, 32'(st_level) + 32'(st_reserved_q) <= STATUS_FIFO_DEPTH)
+  `AKS_ASSERT(occupancy_match_a, st_occupied_q == st_level + st_reserved_q)
+  `AKS_ASSERT(status_code_range_a, st_push_i |-> 32'(st_i.code) < CODE_COUNT)
+  `AKS_ASSERT_KNOWN(status_events_known_a, {st_reserve_i, st_push_i, cmd_ready_i})
+
+  // Event inputs
+  `AKS_ASSERT(release_onehot_a, $onehot0(release_i))
+  `AKS_ASSERT(default_vrf_range_a, dflt_we_i |-> 32'(dflt_vrf_i) < VRF_COUNT)
+  `AKS_ASSERT_KNOWN(events_known_a, {key_taken_i, release_i, dflt_we_i, lost_group_i})
+
+endmodule
