@@ -392,6 +392,7 @@ module aks_cpl_buf
     ) u_out_slice (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .accept_i   (1'b1),
         .in_valid_i (out_pop_valid[stream]),
         .in_ready_o (out_pop_ready[stream]),
         .in_data_i  (out_pop_data[stream]),

@@ -428,17 +428,19 @@ module aks_ctrl_status
       alloc_ready_q        <= 1'b0;
       idle_q               <= 1'b0;
     end else begin
-      key_taken_q          <= key_taken_i;
-      release_q            <= release_i;
-      release_status_q     <= release_status_i;
-      st_push_q            <= st_push_i;
-      st_code_q            <= st_i.code;
-      lost_group_q         <= lost_group_i;
-      groups_free_q        <= groups_free_i;
-      groups_allocated_q   <= groups_allocated_i;
+      key_taken_q <= key_taken_i;
+      release_q <= release_i;
+      release_status_q <= release_status_i;
+      st_push_q <= st_push_i;
+      st_code_q <= st_i.code;
+      lost_group_q <= lost_group_i;
+      groups_free_q <= groups_free_i;
+      groups_allocated_q <= groups_allocated_i;
       groups_quarantined_q <= groups_quarantined_i;
-      alloc_ready_q        <= alloc_ready_i;
-      idle_q               <= lookup_idle_i && update_idle_i && (cmd_level == '0);
+      alloc_ready_q <= alloc_ready_i;
+      // A command popped this cycle is not yet visible in the engine's idle
+      idle_q               <= lookup_idle_i && update_idle_i && (cmd_level == '0) &&
+                              !(cmd_valid_o && cmd_ready_i);
     end
   end
 

@@ -57,6 +57,7 @@ module aks_key_intake
     ) u_slice (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .accept_i   (enable_i),
         .in_valid_i (s_key_tvalid_i[s]),
         .in_ready_o (s_key_tready_o[s]),
         .in_data_i  (s_key_tdata_i[s]),
@@ -93,8 +94,9 @@ module aks_key_intake
     assign head_port[s] = port_of(head_beat[s]);
     assign head_slot[s] = SLOT_W'(s * SLOTS_PER_STREAM) | SLOT_W'(slot_ptr_q[s]);
 
-    // Gating the push on fl_ready_i is safe because the scheduler drives it from registers
-    assign eligible[s]  = enable_i && head_valid[s] && has_credit_q[s] && fl_ready_i[head_port[s]];
+    // Gating the push on fl_ready_i is safe because the scheduler drives it from registers.
+    // ENABLE closes the input slice instead, so a key already accepted is always looked up.
+    assign eligible[s]  = head_valid[s] && has_credit_q[s] && fl_ready_i[head_port[s]];
   end
 
   // ==========================================================================
@@ -175,7 +177,7 @@ module aks_key_intake
       has_credit_d[s] = (credit_d[s] != '0);
       slot_ptr_d[s]   = slot_ptr_q[s] + SLOT_PTR_W'(take[s]);
       alloc_seq_d[s]  = alloc_seq_q[s] + EPOCH_SEQ_W'(take[s]);
-      idle_d          = idle_d && (credit_d[s] == CREDIT_FULL);
+      idle_d          = idle_d && (credit_d[s] == CREDIT_FULL) && !head_valid[s];
     end
   end
 
@@ -217,7 +219,7 @@ module aks_key_intake
 
   `AKS_ASSERT(push_has_room_a, fl_valid_o |-> fl_ready_i[fl_port_o])
   `AKS_ASSERT(push_port_a, fl_valid_o |-> fl_port_o == port_of(fl_req_o.beat))
-  `AKS_ASSERT(push_enabled_a, fl_valid_o |-> enable_i)
+  `AKS_ASSERT(closed_when_disabled_a, !enable_i |=> s_key_tready_o == '0)
   `AKS_ASSERT(alloc_with_push_a, alloc_valid_o == fl_valid_o)
   `AKS_ASSERT(one_key_per_cycle_a, $onehot0(key_taken_o))
   `AKS_ASSERT_KNOWN(fl_valid_known_a, fl_valid_o)

@@ -10,6 +10,7 @@ module aks_reg_slice #(
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  logic             accept_i,
     input  logic             in_valid_i,
     output logic             in_ready_o,
     input  logic [WIDTH-1:0] in_data_i,
@@ -53,7 +54,8 @@ module aks_reg_slice #(
     end
   end
 
-  // Ready stays low in reset so that no transfer is taken
+  // Ready stays low in reset so that no transfer is taken, and accept_i closes
+  // the input from the next cycle on without touching data already held
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       main_valid_q <= 1'b0;
@@ -62,7 +64,7 @@ module aks_reg_slice #(
     end else begin
       main_valid_q <= main_valid_d;
       skid_valid_q <= skid_valid_d;
-      ready_q      <= !skid_valid_d;
+      ready_q      <= !skid_valid_d && accept_i;
     end
   end
 

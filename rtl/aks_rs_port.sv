@@ -218,6 +218,7 @@ module aks_rs_port
   ) u_ar_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .accept_i   (1'b1),
       .in_valid_i (issue),
       .in_ready_o (ar_room),
       .in_data_i  ({issue_id, issue_beat}),
@@ -245,6 +246,7 @@ module aks_rs_port
   ) u_r_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .accept_i   (1'b1),
       .in_valid_i (r_valid_i),
       .in_ready_o (r_ready_o),
       .in_data_i  ({r_id_i, r_resp_i, r_data_i}),
