@@ -173,6 +173,7 @@ module aks_ctrl_status
   // ==========================================================================
   logic enable_q;
   logic idle_q;
+  logic cmd_pop_q;
   logic cmd_push_ready;
   logic base_locked;
   logic sel_ctrl;
@@ -427,6 +428,7 @@ module aks_ctrl_status
       groups_quarantined_q <= '0;
       alloc_ready_q        <= 1'b0;
       idle_q               <= 1'b0;
+      cmd_pop_q            <= 1'b0;
     end else begin
       key_taken_q <= key_taken_i;
       release_q <= release_i;
@@ -438,9 +440,11 @@ module aks_ctrl_status
       groups_allocated_q <= groups_allocated_i;
       groups_quarantined_q <= groups_quarantined_i;
       alloc_ready_q <= alloc_ready_i;
-      // A command popped this cycle is not yet visible in the engine's idle
+      // The engine's idle is registered, so a command popped in this cycle or
+      // the one before is not yet visible in it
+      cmd_pop_q <= cmd_valid_o && cmd_ready_i;
       idle_q               <= lookup_idle_i && update_idle_i && (cmd_level == '0) &&
-                              !(cmd_valid_o && cmd_ready_i);
+                              !(cmd_valid_o && cmd_ready_i) && !cmd_pop_q;
     end
   end
 

@@ -170,8 +170,9 @@ module aks_key_intake
   logic [STREAM_COUNT-1:0][EPOCH_SEQ_W-1:0] alloc_seq_d;
   logic idle_q, idle_d;
 
+  // A key in its input handshake counts as in flight
   always_comb begin
-    idle_d = 1'b1;
+    idle_d = (s_key_tvalid_i & s_key_tready_o) == '0;
     for (int s = 0; s < STREAM_COUNT; s++) begin
       credit_d[s]     = credit_q[s] - CREDIT_W'(take[s]) + CREDIT_W'(release_i[s]);
       has_credit_d[s] = (credit_d[s] != '0);
