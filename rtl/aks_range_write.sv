@@ -1,0 +1,579 @@
+// ============================================================================
+// aks_range_write.sv
+// Command contexts and depth-compare read-modify-write
+// ============================================================================
+
+`include "aks_assert.svh"
+
+module aks_range_write
+  import aks_lpm_pkg::*;
+  import aks_rw_pkg::*;
+#(
+    parameter int unsigned VRF_COUNT = 1
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    // Commands
+    input  logic                                         cmd_valid_i,
+    input  cmd_t                                         cmd_i,
+    output logic                                         cmd_ready_o,
+    // Status FIFO reservation and push
+    input  logic                                         st_room_i,
+    output logic                                         st_reserve_o,
+    output logic                                         st_push_o,
+    output status_t                                      st_o,
+    // Default routes
+    input  dflt_route_t [     VRF_MAX-1:0]               default_route_i,
+    output logic                                         dflt_we_o,
+    output logic        [       VRF_W-1:0]               dflt_vrf_o,
+    output dflt_route_t                                  dflt_o,
+    // Configuration
+    input  logic        [TABLE_BASE_W-1:0]               table_base_i,
+    input  logic        [GROUP_BASE_W-1:0]               group_base_i,
+    // Update reads, taken when upd_ready_i[upd_port_o] is high
+    output logic                                         upd_valid_o,
+    output logic        [      PORT_W-1:0]               upd_port_o,
+    output update_req_t                                  upd_req_o,
+    input  logic        [  PORT_COUNT-1:0]               upd_ready_i,
+    // Update read responses, one lane per port
+    input  logic        [  PORT_COUNT-1:0]               up_rsp_valid_i,
+    input  update_rsp_t [  PORT_COUNT-1:0]               up_rsp_i,
+    output logic        [  PORT_COUNT-1:0]               up_rsp_ready_o,
+    // AXI4 write channels
+    output logic        [  PORT_COUNT-1:0][AXI_ID_W-1:0] m_axi_awid_o,
+    output logic        [  PORT_COUNT-1:0][  ADDR_W-1:0] m_axi_awaddr_o,
+    output logic        [  PORT_COUNT-1:0][         7:0] m_axi_awlen_o,
+    output logic        [  PORT_COUNT-1:0][         2:0] m_axi_awsize_o,
+    output logic        [  PORT_COUNT-1:0][         1:0] m_axi_awburst_o,
+    output logic        [  PORT_COUNT-1:0]               m_axi_awvalid_o,
+    input  logic        [  PORT_COUNT-1:0]               m_axi_awready_i,
+    output logic        [  PORT_COUNT-1:0][  DATA_W-1:0] m_axi_wdata_o,
+    output logic        [  PORT_COUNT-1:0][  STRB_W-1:0] m_axi_wstrb_o,
+    output logic        [  PORT_COUNT-1:0]               m_axi_wlast_o,
+    output logic        [  PORT_COUNT-1:0]               m_axi_wvalid_o,
+    input  logic        [  PORT_COUNT-1:0]               m_axi_wready_i,
+    input  logic        [  PORT_COUNT-1:0][AXI_ID_W-1:0] m_axi_bid_i,
+    input  logic        [  PORT_COUNT-1:0][         1:0] m_axi_bresp_i,
+    input  logic        [  PORT_COUNT-1:0]               m_axi_bvalid_i,
+    output logic        [  PORT_COUNT-1:0]               m_axi_bready_o,
+    // Group allocator
+    input  logic                                         grp_avail_i,
+    input  logic        [     GROUP_W-1:0]               grp_id_i,
+    output logic                                         grp_take_o,
+    input  logic                                         grp_exhausted_i,
+    output logic                                         grp_free_valid_o,
+    output logic        [     GROUP_W-1:0]               grp_free_o,
+    input  logic                                         grp_free_ready_i,
+    // Epoch tracker
+    output logic                                         q_rsv_valid_o,
+    input  logic                                         q_rsv_ready_i,
+    output logic                                         q_rsv_release_o,
+    output logic                                         q_push_valid_o,
+    output logic                                         q_push_marker_o,
+    output logic        [     GROUP_W-1:0]               q_push_group_o,
+    input  logic                                         q_marker_done_i,
+    // Counter events and idle
+    output logic                                         lost_group_o,
+    output logic                                         idle_o
+);
+
+
+  // --------------------------------------------------------------------------
+  // Command issue
+  // --------------------------------------------------------------------------
+  logic      [CONTEXT_COUNT-1:0] ctx_busy;
+  rw_range_t [CONTEXT_COUNT-1:0] ctx_range;
+  logic      [CONTEXT_COUNT-1:0] start;
+  cmd_t                          start_cmd;
+  rw_range_t                     start_range;
+  logic                          marker_rsv_valid;
+  logic                          marker_rsv_ready;
+  logic                          marker_push;
+  logic                          issue_status_valid;
+  status_t                       issue_status;
+  logic                          issue_status_ready;
+  logic                          issue_idle;
+
+  aks_rw_issue #(
+      .VRF_COUNT(VRF_COUNT)
+  ) u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cmd_valid_i       (cmd_valid_i),
+      .cmd_i             (cmd_i),
+      .cmd_ready_o       (cmd_ready_o),
+      .st_room_i         (st_room_i),
+      .st_reserve_o      (st_reserve_o),
+      .ctx_busy_i        (ctx_busy),
+      .ctx_range_i       (ctx_range),
+      .start_o           (start),
+      .start_cmd_o       (start_cmd),
+      .start_range_o     (start_range),
+      .default_route_i   (default_route_i),
+      .dflt_we_o         (dflt_we_o),
+      .dflt_vrf_o        (dflt_vrf_o),
+      .dflt_o            (dflt_o),
+      .marker_rsv_valid_o(marker_rsv_valid),
+      .marker_rsv_ready_i(marker_rsv_ready),
+      .marker_push_o     (marker_push),
+      .marker_done_i     (q_marker_done_i),
+      .status_valid_o    (issue_status_valid),
+      .status_o          (issue_status),
+      .status_ready_i    (issue_status_ready),
+      .idle_o            (issue_idle)
+  );
+
+  // --------------------------------------------------------------------------
+  // Contexts
+  // --------------------------------------------------------------------------
+  logic       [CONTEXT_COUNT-1:0]              op_valid;
+  rw_op_t     [CONTEXT_COUNT-1:0]              op;
+  logic       [CONTEXT_COUNT-1:0]              op_grant;
+  rw_rule_t   [CONTEXT_COUNT-1:0]              rule;
+  logic       [CONTEXT_COUNT-1:0]              report_valid;
+  logic       [CONTEXT_COUNT-1:0][        2:0] b_count;
+  logic       [CONTEXT_COUNT-1:0]              b_error;
+  logic       [CONTEXT_COUNT-1:0]              take_req;
+  logic       [CONTEXT_COUNT-1:0]              take_grant;
+  logic       [CONTEXT_COUNT-1:0]              free_req;
+  logic       [CONTEXT_COUNT-1:0][GROUP_W-1:0] free_group;
+  logic       [CONTEXT_COUNT-1:0]              free_grant;
+  logic       [CONTEXT_COUNT-1:0]              rsv_req;
+  logic       [CONTEXT_COUNT-1:0]              rsv_grant;
+  logic       [CONTEXT_COUNT-1:0]              done_req;
+  rw_finish_t [CONTEXT_COUNT-1:0]              done;
+  logic       [CONTEXT_COUNT-1:0]              done_grant;
+  logic                                        report_any;
+  logic       [    CONTEXT_W-1:0]              report_ctx;
+  rw_report_t                                  report;
+
+  for (genvar c = 0; c < CONTEXT_COUNT; c++) begin : g_context
+    aks_rw_context u_context (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .start_i        (start[c]),
+        .start_cmd_i    (start_cmd),
+        .start_range_i  (start_range),
+        .busy_o         (ctx_busy[c]),
+        .range_o        (ctx_range[c]),
+        .table_base_i   (table_base_i),
+        .group_base_i   (group_base_i),
+        .op_valid_o     (op_valid[c]),
+        .op_o           (op[c]),
+        .op_grant_i     (op_grant[c]),
+        .rule_o         (rule[c]),
+        .report_valid_i (report_valid[c]),
+        .report_i       (report),
+        .b_count_i      (b_count[c]),
+        .b_error_i      (b_error[c]),
+        .grp_avail_i    (grp_avail_i),
+        .grp_id_i       (grp_id_i),
+        .grp_exhausted_i(grp_exhausted_i),
+        .take_req_o     (take_req[c]),
+        .take_grant_i   (take_grant[c]),
+        .free_req_o     (free_req[c]),
+        .free_group_o   (free_group[c]),
+        .free_grant_i   (free_grant[c]),
+        .rsv_req_o      (rsv_req[c]),
+        .rsv_grant_i    (rsv_grant[c]),
+        .done_req_o     (done_req[c]),
+        .done_o         (done[c]),
+        .done_grant_i   (done_grant[c])
+    );
+
+    assign report_valid[c] = report_any && (report_ctx == CONTEXT_W'(c));
+  end
+
+  // --------------------------------------------------------------------------
+  // Beat operations: one per cycle over the contexts
+  // --------------------------------------------------------------------------
+  logic      [   PORT_COUNT-1:0] port_room;
+  logic                          upd_in_ready;
+  logic                          mod_done;
+  logic      [       PORT_W-1:0] mod_done_port;
+  logic                          mod_push;
+  rw_write_t                     mod_write;
+  logic      [CONTEXT_COUNT-1:0] op_feasible;
+  logic                          op_any;
+  logic      [CONTEXT_COUNT-1:0] op_gnt;
+  logic      [    CONTEXT_W-1:0] op_idx;
+  rw_op_t                        op_sel;
+  logic                          read_fire;
+  logic                          write_fire;
+
+  // A blind write yields its port to the modify stage, which never waits
+  for (genvar c = 0; c < CONTEXT_COUNT; c++) begin : g_feasible
+    assign op_feasible[c] = op_valid[c] && port_room[op[c].port]
+                            && (op[c].write ? !(mod_push && mod_done_port == op[c].port) :
+                                upd_in_ready);
+  end
+
+  aks_rr_arb #(
+      .N(CONTEXT_COUNT)
+  ) u_op_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (op_feasible),
+      .advance_i(1'b1),
+      .valid_o  (op_any),
+      .gnt_o    (op_gnt),
+      .gnt_idx_o(op_idx)
+  );
+
+  assign op_grant   = op_gnt;
+  assign op_sel     = op[op_idx];
+  assign read_fire  = op_any && !op_sel.write;
+  assign write_fire = op_any && op_sel.write;
+
+  // Update read request register
+  localparam int unsigned UPD_W = PORT_W + $bits(update_req_t);
+
+  update_req_t             upd_in;
+  logic        [UPD_W-1:0] upd_out;
+
+  assign upd_in.beat = op_sel.beat;
+  assign upd_in.utag = UTAG_W'({op_idx, op_sel.slot});
+
+  aks_reg_slice #(
+      .WIDTH(UPD_W)
+  ) u_upd_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .accept_i   (1'b1),
+      .in_valid_i (read_fire),
+      .in_ready_o (upd_in_ready),
+      .in_data_i  ({op_sel.port, upd_in}),
+      .out_valid_o(upd_valid_o),
+      .out_ready_i(upd_ready_i[upd_port_o]),
+      .out_data_o (upd_out)
+  );
+
+  assign upd_port_o = upd_out[UPD_W-1-:PORT_W];
+  assign upd_req_o  = upd_out[$bits(update_req_t)-1:0];
+
+  // --------------------------------------------------------------------------
+  // Modify stage
+  // --------------------------------------------------------------------------
+  rw_read_t tag_read;
+  logic     modify_busy;
+
+  assign tag_read.beat  = op_sel.beat;
+  assign tag_read.port  = op_sel.port;
+  assign tag_read.kind  = op_sel.kind;
+  assign tag_read.lanes = op_sel.lanes;
+
+  aks_rw_modify u_modify (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tag_we_i      (read_fire),
+      .tag_i         ({op_idx, op_sel.slot}),
+      .tag_read_i    (tag_read),
+      .up_rsp_valid_i(up_rsp_valid_i),
+      .up_rsp_i      (up_rsp_i),
+      .up_rsp_ready_o(up_rsp_ready_o),
+      .rule_i        (rule),
+      .report_valid_o(report_any),
+      .report_ctx_o  (report_ctx),
+      .report_o      (report),
+      .done_valid_o  (mod_done),
+      .done_port_o   (mod_done_port),
+      .push_valid_o  (mod_push),
+      .push_write_o  (mod_write),
+      .busy_o        (modify_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Write ports
+  // --------------------------------------------------------------------------
+  logic      [PORT_COUNT-1:0]                port_push;
+  rw_write_t [PORT_COUNT-1:0]                port_write;
+  logic      [PORT_COUNT-1:0]                port_b_valid;
+  logic      [PORT_COUNT-1:0][CONTEXT_W-1:0] port_b_ctx;
+  logic      [PORT_COUNT-1:0]                port_b_error;
+  logic      [PORT_COUNT-1:0]                port_empty;
+  rw_write_t                                 blind_write;
+
+  assign blind_write.ctx    = op_idx;
+  assign blind_write.beat   = op_sel.beat;
+  assign blind_write.strobe = op_sel.strobe;
+  assign blind_write.data   = op_sel.data;
+
+  for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port
+    logic mod_here;
+    logic blind_here;
+
+    assign mod_here      = mod_push && (mod_done_port == PORT_W'(p));
+    assign blind_here    = write_fire && (op_sel.port == PORT_W'(p));
+    assign port_push[p]  = mod_here || blind_here;
+    assign port_write[p] = mod_here ? mod_write : blind_write;
+
+    aks_rw_write_port u_write_port (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .reserve_i      (read_fire && (op_sel.port == PORT_W'(p))),
+        .finish_i       (mod_done && (mod_done_port == PORT_W'(p))),
+        .room_o         (port_room[p]),
+        .push_i         (port_push[p]),
+        .push_write_i   (port_write[p]),
+        .m_axi_awid_o   (m_axi_awid_o[p]),
+        .m_axi_awaddr_o (m_axi_awaddr_o[p]),
+        .m_axi_awlen_o  (m_axi_awlen_o[p]),
+        .m_axi_awsize_o (m_axi_awsize_o[p]),
+        .m_axi_awburst_o(m_axi_awburst_o[p]),
+        .m_axi_awvalid_o(m_axi_awvalid_o[p]),
+        .m_axi_awready_i(m_axi_awready_i[p]),
+        .m_axi_wdata_o  (m_axi_wdata_o[p]),
+        .m_axi_wstrb_o  (m_axi_wstrb_o[p]),
+        .m_axi_wlast_o  (m_axi_wlast_o[p]),
+        .m_axi_wvalid_o (m_axi_wvalid_o[p]),
+        .m_axi_wready_i (m_axi_wready_i[p]),
+        .m_axi_bid_i    (m_axi_bid_i[p]),
+        .m_axi_bresp_i  (m_axi_bresp_i[p]),
+        .m_axi_bvalid_i (m_axi_bvalid_i[p]),
+        .m_axi_bready_o (m_axi_bready_o[p]),
+        .b_valid_o      (port_b_valid[p]),
+        .b_ctx_o        (port_b_ctx[p]),
+        .b_error_o      (port_b_error[p]),
+        .empty_o        (port_empty[p])
+    );
+  end
+
+  // Write responses back to their contexts
+  always_comb begin
+    for (int c = 0; c < CONTEXT_COUNT; c++) begin
+      b_count[c] = '0;
+      b_error[c] = 1'b0;
+      for (int p = 0; p < PORT_COUNT; p++) begin
+        if (port_b_valid[p] && port_b_ctx[p] == CONTEXT_W'(c)) begin
+          b_count[c] = b_count[c] + 1'b1;
+          b_error[c] = b_error[c] || port_b_error[p];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Group allocator
+  // --------------------------------------------------------------------------
+  logic                     take_any;
+  logic [    CONTEXT_W-1:0] take_idx;
+  logic                     free_any;
+  logic [CONTEXT_COUNT-1:0] free_gnt;
+  logic [    CONTEXT_W-1:0] free_idx;
+  logic                     free_in_ready;
+
+  aks_rr_arb #(
+      .N(CONTEXT_COUNT)
+  ) u_take_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (take_req),
+      .advance_i(1'b1),
+      .valid_o  (take_any),
+      .gnt_o    (take_grant),
+      .gnt_idx_o(take_idx)
+  );
+
+  assign grp_take_o = take_any;
+
+  aks_rr_arb #(
+      .N(CONTEXT_COUNT)
+  ) u_free_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (free_req),
+      .advance_i(free_in_ready),
+      .valid_o  (free_any),
+      .gnt_o    (free_gnt),
+      .gnt_idx_o(free_idx)
+  );
+
+  assign free_grant = free_in_ready ? free_gnt : '0;
+
+  aks_reg_slice #(
+      .WIDTH(GROUP_W)
+  ) u_free_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .accept_i   (1'b1),
+      .in_valid_i (free_any && free_in_ready),
+      .in_ready_o (free_in_ready),
+      .in_data_i  (free_group[free_idx]),
+      .out_valid_o(grp_free_valid_o),
+      .out_ready_i(grp_free_ready_i),
+      .out_data_o (grp_free_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Quarantine reservations
+  // --------------------------------------------------------------------------
+  logic                     rsv_any;
+  logic [CONTEXT_COUNT-1:0] rsv_gnt;
+  logic [    CONTEXT_W-1:0] rsv_idx;
+
+  aks_rr_arb #(
+      .N(CONTEXT_COUNT)
+  ) u_rsv_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rsv_req),
+      .advance_i(q_rsv_ready_i),
+      .valid_o  (rsv_any),
+      .gnt_o    (rsv_gnt),
+      .gnt_idx_o(rsv_idx)
+  );
+
+  // Markers are placed only while every context is idle
+  assign q_rsv_valid_o    = rsv_any || marker_rsv_valid;
+  assign rsv_grant        = (q_rsv_ready_i && !marker_rsv_valid) ? rsv_gnt : '0;
+  assign marker_rsv_ready = q_rsv_ready_i && marker_rsv_valid;
+
+  // --------------------------------------------------------------------------
+  // Command ends: status, reservation, quarantine and lost group
+  // --------------------------------------------------------------------------
+  localparam int unsigned FINISH_COUNT = CONTEXT_COUNT + 1;
+
+  logic       [FINISH_COUNT-1:0] finish_req;
+  logic       [FINISH_COUNT-1:0] finish_gnt;
+  logic                          finish_any;
+  logic       [             2:0] finish_idx;
+  rw_finish_t                    finish_sel;
+  logic                          st_push_q;
+  status_t                       st_q;
+  logic                          rsv_release_q;
+  logic                          q_push_valid_q;
+  logic                          q_push_marker_q;
+  logic       [     GROUP_W-1:0] q_push_group_q;
+  logic                          lost_q;
+
+  assign finish_req = {issue_status_valid, done_req};
+
+  aks_rr_arb #(
+      .N(FINISH_COUNT)
+  ) u_finish_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (finish_req),
+      .advance_i(1'b1),
+      .valid_o  (finish_any),
+      .gnt_o    (finish_gnt),
+      .gnt_idx_o(finish_idx)
+  );
+
+  assign done_grant         = finish_gnt[CONTEXT_COUNT-1:0];
+  assign issue_status_ready = finish_gnt[CONTEXT_COUNT];
+
+  always_comb begin
+    finish_sel = '0;
+    if (finish_idx == 3'(CONTEXT_COUNT)) begin
+      finish_sel.status = issue_status;
+    end else begin
+      finish_sel = done[finish_idx[CONTEXT_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_push_q       <= 1'b0;
+      st_q            <= '0;
+      rsv_release_q   <= 1'b0;
+      q_push_valid_q  <= 1'b0;
+      q_push_marker_q <= 1'b0;
+      q_push_group_q  <= '0;
+      lost_q          <= 1'b0;
+    end else begin
+      st_push_q       <= finish_any;
+      rsv_release_q   <= finish_any && finish_sel.release_rsv;
+      q_push_valid_q  <= (finish_any && finish_sel.quarantine) || marker_push;
+      q_push_marker_q <= marker_push;
+      lost_q          <= finish_any && finish_sel.lost;
+      if (finish_any) begin
+        st_q <= finish_sel.status;
+      end
+      if (finish_any && finish_sel.quarantine) begin
+        q_push_group_q <= finish_sel.group;
+      end
+    end
+  end
+
+  assign st_push_o       = st_push_q;
+  assign st_o            = st_q;
+  assign q_rsv_release_o = rsv_release_q;
+  assign q_push_valid_o  = q_push_valid_q;
+  assign q_push_marker_o = q_push_marker_q;
+  assign q_push_group_o  = q_push_group_q;
+  assign lost_group_o    = lost_q;
+
+  // --------------------------------------------------------------------------
+  // Idle
+  // --------------------------------------------------------------------------
+  logic idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= issue_idle && (ctx_busy == '0) && !modify_busy && !upd_valid_o
+                && (port_empty == '1) && !grp_free_valid_o && !st_push_q && !q_push_valid_q;
+    end
+  end
+
+  assign idle_o = idle_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef AKS_ASSERT_OFF
+  logic [4:0] st_reserved_q;
+  logic [2:0] q_reserved_q;
+
+  // Status reservations and quarantine reservations held by the engine
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_reserved_q <= '0;
+      q_reserved_q  <= '0;
+    end else begin
+      st_reserved_q <= st_reserved_q + 5'(st_reserve_o) - 5'(st_push_o);
+      q_reserved_q  <= q_reserved_q + 3'(q_rsv_valid_o && q_rsv_ready_i)
+                       - 3'(q_rsv_release_o) - 3'(q_push_valid_o);
+    end
+  end
+
+  `AKS_ASSERT_NEVER(status_unreserved_a, st_push_o && st_reserved_q == '0)
+  `AKS_ASSERT(status_reserved_bound_a, st_reserved_q <= 5'(CONTEXT_COUNT + 1))
+  `AKS_ASSERT_NEVER(quarantine_unreserved_a,
+                    (q_rsv_release_o || q_push_valid_o) && q_reserved_q == '0)
+  `AKS_ASSERT_NEVER(quarantine_release_and_push_a, q_rsv_release_o && q_push_valid_o)
+  `AKS_ASSERT(quarantine_reserved_bound_a, q_reserved_q <= 3'(CONTEXT_COUNT + 1))
+  `AKS_ASSERT(idle_balanced_a, idle_o |-> st_reserved_q == '0 && q_reserved_q == '0)
+`endif
+
+  for (genvar a = 0; a < CONTEXT_COUNT; a++) begin : g_overlap_a
+    for (genvar b = a + 1; b < CONTEXT_COUNT; b++) begin : g_overlap_b
+      `AKS_ASSERT_NEVER(busy_ranges_overlap_a,
+                        ctx_busy[a] && ctx_busy[b] && ctx_range[a].vrf == ctx_range[b].vrf
+                        && ctx_range[a].first <= ctx_range[b].last
+                        && ctx_range[b].first <= ctx_range[a].last)
+    end
+  end
+
+  for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port_a
+    `AKS_ASSERT(
+        push_one_source_a,
+        !(mod_push && mod_done_port == PORT_W'(p) && write_fire && op_sel.port == PORT_W'(p)))
+  end
+
+  `AKS_ASSERT_HANDSHAKE(upd_hold_a, upd_valid_o, upd_ready_i[upd_port_o], {upd_port_o, upd_req_o})
+  `AKS_ASSERT(upd_port_a, upd_valid_o |-> upd_port_o == port_of(upd_req_o.beat))
+  `AKS_ASSERT_HANDSHAKE(grp_free_hold_a, grp_free_valid_o, grp_free_ready_i, grp_free_o)
+  `AKS_ASSERT(q_rsv_hold_a, q_rsv_valid_o && !q_rsv_ready_i |=> q_rsv_valid_o)
+  `AKS_ASSERT_NEVER(write_after_error_a, mod_push && rule[mod_write.ctx].error)
+  `AKS_ASSERT_NEVER(blind_write_after_error_a, write_fire && rule[op_idx].error)
+  `AKS_ASSERT(take_available_a, grp_take_o |-> grp_avail_i)
+  `AKS_ASSERT(take_grant_index_a, take_any |-> take_grant[take_idx])
+  `AKS_ASSERT(rsv_grant_index_a, rsv_any |-> rsv_gnt[rsv_idx])
+  `AKS_ASSERT_NEVER(marker_with_context_a, marker_rsv_valid && rsv_any)
+  `AKS_ASSERT_KNOWN(outputs_known_a, {upd_valid_o, m_axi_awvalid_o, m_axi_wvalid_o, st_push_o,
+                                      q_push_valid_o, q_rsv_valid_o, grp_take_o})
+
+endmodule
