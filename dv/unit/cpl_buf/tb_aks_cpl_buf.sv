@@ -1054,8 +1054,10 @@ module tb_aks_cpl_buf
     check(max_in_flight == SLOTS_PER_STREAM, "the slot ring never filled");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
+      $display("TEST FAILED");
       $fatal(1, "completion buffer test failed");
     end
+    $display("TEST PASSED");
     $finish;
   end
 

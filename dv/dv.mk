@@ -1,0 +1,196 @@
+# ============================================================================
+# dv.mk
+# Top-level tests of both builds in two simulators
+# ============================================================================
+
+BUILD        ?= build
+DV_DIR       := $(AKS_ROOT)/dv
+DV_OUT       := $(BUILD)/dv
+DV_RUNS      := $(DV_OUT)/run
+DV_TB        := $(DV_DIR)/tb/aks_tb.f
+DV_CASES     := $(DV_DIR)/tests/cases
+DV_KNOWN     := $(DV_DIR)/known_issues.txt
+DV_TIMEOUT   ?= 1200
+DV_LOG_LIMIT ?= 200000
+
+# ----------------------------------------------------------------------------
+# Test list: build:test:seed:simulator
+# ----------------------------------------------------------------------------
+# "sim" is the simulator of tools/sim.mk, which compiles and runs in one step
+# and takes every test. "verilator" runs a model built once per build, which
+# costs minutes, so it takes a few tests per build.
+# Update-path tests. update_exhaustion runs with GROUP_COUNT 16 and
+# update_model_u2 with GROUP_COUNT 2.
+DV_UPDATE_TESTS := \
+  single:update_default_route:101:sim \
+  single:update_short_over_groups:102:sim \
+  single:update_collapse:103:sim \
+  single:update_exhaustion:104:sim \
+  single:update_group_read_error:105:sim \
+  single:update_default_third_value:106:sim \
+  single:update_cover_zero:107:sim \
+  single:update_publish_error:108:sim \
+  single:update_error_collapses:109:sim \
+  single:update_id_exhaustion:110:sim \
+  single:update_failed_delete:111:sim \
+  single:update_access_errors:112:sim \
+  single:update_reset:113:sim \
+  single:update_fifo_full:114:sim \
+  single:update_bad_commands:115:sim \
+  single:update_status_order:116:sim \
+  single:update_latency_40:117:sim \
+  single:update_latency_250:118:sim \
+  single:update_random:119:sim \
+  single:update_model_u1:120:sim \
+  single:update_model_u2:121:sim \
+  single:update_model_u3:122:sim \
+  single:update_model_u6:123:sim \
+  single:update_model_m1:124:sim \
+  single:update_model_m3:125:sim \
+  single:update_model_m4:126:sim \
+  single:update_model_m5:127:sim \
+  single:update_model_ce1:128:sim \
+  vrf:update_default_route:201:sim \
+  vrf:update_short_over_groups:202:sim \
+  vrf:update_collapse:203:sim \
+  vrf:update_exhaustion:204:sim \
+  vrf:update_group_read_error:205:sim \
+  vrf:update_default_third_value:206:sim \
+  vrf:update_cover_zero:207:sim \
+  vrf:update_publish_error:208:sim \
+  vrf:update_error_collapses:209:sim \
+  vrf:update_id_exhaustion:210:sim \
+  vrf:update_failed_delete:211:sim \
+  vrf:update_access_errors:212:sim \
+  vrf:update_reset:213:sim \
+  vrf:update_fifo_full:214:sim \
+  vrf:update_bad_commands:215:sim \
+  vrf:update_status_order:216:sim \
+  vrf:update_latency_40:217:sim \
+  vrf:update_latency_250:218:sim \
+  vrf:update_random:219:sim \
+  vrf:update_model_u1:220:sim \
+  vrf:update_model_u2:221:sim \
+  vrf:update_model_u3:222:sim \
+  vrf:update_model_u6:223:sim \
+  vrf:update_model_m1:224:sim \
+  vrf:update_model_m3:225:sim \
+  vrf:update_model_m4:226:sim \
+  vrf:update_model_m5:227:sim \
+  vrf:update_model_ce1:228:sim \
+  vrf:update_held_stream:231:sim \
+  single:update_random:132:sim \
+  vrf:update_random:232:sim \
+  single:update_wide_add:133:verilator \
+  vrf:update_wide_add:233:verilator \
+  single:update_random:134:verilator \
+  vrf:update_random:234:verilator \
+  single:update_throughput:135:verilator \
+  vrf:update_throughput:235:verilator \
+  vrf:update_throughput_one:236:verilator
+
+DV_TESTS := \
+  single:static_direct:1:sim \
+  single:static_group:2:sim \
+  single:reorder:3:sim \
+  single:slverr_first:4:sim \
+  single:slverr_group:5:sim \
+  single:reset_traffic:6:sim \
+  single:random_init:7:sim \
+  single:latency:8:sim \
+  single:default_route:9:sim \
+  single:throughput:10:sim \
+  single:throughput:11:verilator \
+  single:static_group:12:verilator \
+  single:random_init:13:verilator \
+  vrf:static_direct:21:sim \
+  vrf:static_group:22:sim \
+  vrf:reorder:23:sim \
+  vrf:backpressure:24:sim \
+  vrf:slverr_first:25:sim \
+  vrf:slverr_group:26:sim \
+  vrf:reset_traffic:27:sim \
+  vrf:random_init:28:sim \
+  vrf:latency:29:sim \
+  vrf:default_route:30:sim \
+  vrf:throughput:31:sim \
+  vrf:throughput_one:32:sim \
+  vrf:throughput:33:verilator \
+  vrf:throughput_one:34:verilator \
+  vrf:static_group:35:verilator \
+  vrf:random_init:36:verilator \
+  $(DV_UPDATE_TESTS)
+
+
+dv_field = $(word $(1),$(subst :, ,$(2)))
+dv_stem  = $(call dv_field,4,$(1))-$(call dv_field,1,$(1))-$(call dv_field,2,$(1))-$(call dv_field,3,$(1))
+dv_define = $(if $(filter vrf,$(1)),+define+AKS_TB_VRF)
+
+# DV_SIMULATORS picks the simulators whose runs are made
+DV_SIMULATORS ?= sim verilator
+DV_SELECTED   := $(foreach test,$(DV_TESTS),$(if $(filter $(call dv_field,4,$(test)),$(DV_SIMULATORS)),$(test)))
+DV_RC_FILES   := $(foreach test,$(DV_SELECTED),$(DV_RUNS)/$(call dv_stem,$(test)).rc)
+DV_SOURCES  := $(wildcard $(AKS_ROOT)/rtl/*.sv $(AKS_ROOT)/rtl/*.svh $(AKS_ROOT)/rtl/*.f $(DV_DIR)/tb/* \
+                 $(DV_DIR)/tests/*.svh)
+
+# ----------------------------------------------------------------------------
+# Verilator models, one per build
+# ----------------------------------------------------------------------------
+DV_VERILATOR_FLAGS := --binary --assert --timing --x-initial unique --x-assign unique \
+                      -Wno-fatal -Wno-lint -Wno-style --build-jobs 2
+
+# A model that fails to build is reported by the runs that need it.
+$(DV_OUT)/verilator/%/aks_tb: $(DV_SOURCES)
+	@mkdir -p $(@D)
+	@echo "verilator model $*"
+	@verilator $(DV_VERILATOR_FLAGS) --top-module aks_tb -f $(AKS_ROOT)/rtl/aks_lpm_$*.f -f $(DV_TB) \
+	  $(call dv_define,$*) -Mdir $(@D) -o aks_tb > $(@D)/build.log 2>&1 || \
+	  (tail -20 $(@D)/build.log; rm -f $@)
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# A run never stops make; its exit status goes to the .rc file for the summary.
+# A run whose log passes DV_LOG_LIMIT (blocks of ulimit -f) is stopped and
+# counts as crashed.
+# Random initial state covers the design only in the simulator of tools/sim.mk,
+# and the whole model in Verilator.
+dv_command_sim = $(SIM_RUN) -f $(AKS_ROOT)/rtl/aks_lpm_$(1).f -f $(DV_TB) $(call dv_define,$(1)) \
+  $(SIM_TOP) aks_tb $(SIM_SEED) $(3) \
+  $(if $(filter random_init,$(2)),$(call sim_random_init,$(3),aks_lpm_$(1))) \
+  $(if $(filter update_exhaustion,$(2)),+define+AKS_TB_GROUP_COUNT=16) \
+  $(if $(filter update_model_u2,$(2)),+define+AKS_TB_GROUP_COUNT=2)
+
+dv_command_verilator = $(abspath $(DV_OUT))/verilator/$(1)/aks_tb +verilator+seed+$(3) \
+  $(if $(filter random_init,$(2)),+verilator+rand+reset+2)
+
+define dv_run_rule
+$(DV_RUNS)/$(call dv_stem,$(1)).rc: $(if $(filter verilator,$(call dv_field,4,$(1))),$(DV_OUT)/verilator/$(call dv_field,1,$(1))/aks_tb)
+	@mkdir -p $(DV_RUNS)/$(call dv_stem,$(1))
+	@echo "test $(call dv_stem,$(1))"
+	@cd $(DV_RUNS)/$(call dv_stem,$(1)) && ulimit -f $(DV_LOG_LIMIT) && timeout $(DV_TIMEOUT) \
+	  $(call dv_command_$(call dv_field,4,$(1)),$(call dv_field,1,$(1)),$(call dv_field,2,$(1)),$(call dv_field,3,$(1))) \
+	  +TEST=$(call dv_field,2,$(1)) +CASES=$(DV_CASES) > $(abspath $(DV_RUNS))/$(call dv_stem,$(1)).log 2>&1; \
+	  echo $$$$? > $(abspath $(DV_RUNS))/$(call dv_stem,$(1)).rc
+endef
+
+$(foreach test,$(DV_SELECTED),$(eval $(call dv_run_rule,$(test))))
+
+.PHONY: dv-test dv-test-sim dv-test-verilator dv-summary $(DV_RC_FILES)
+
+dv-test: $(DV_RC_FILES)
+	@printf '%s\n' $(DV_SELECTED) > $(DV_OUT)/tests.txt
+	@python3 $(DV_DIR)/summary.py $(DV_OUT)/tests.txt $(DV_RUNS) $(DV_KNOWN)
+
+dv-test-sim:
+	@$(MAKE) --no-print-directory dv-test DV_SIMULATORS=sim
+
+dv-test-verilator:
+	@$(MAKE) --no-print-directory dv-test DV_SIMULATORS=verilator
+
+dv-summary:
+	@mkdir -p $(DV_OUT)
+	@printf '%s\n' $(DV_SELECTED) > $(DV_OUT)/tests.txt
+	@python3 $(DV_DIR)/summary.py $(DV_OUT)/tests.txt $(DV_RUNS) $(DV_KNOWN)
+
+test: dv-test
