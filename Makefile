@@ -34,6 +34,40 @@ include tools/synth.mk
 include dv/dv.mk
 
 # ----------------------------------------------------------------------------
+# Unit testbenches, reported with the top-level tests
+# ----------------------------------------------------------------------------
+# build:test:seed:simulator; the build names the stream count of the unit
+UNIT_TESTS := \
+  single:unit_cpl_buf:1:sim \
+  vrf:unit_cpl_buf:2:sim \
+  single:unit_range_write:1:sim
+
+unit_files_unit_cpl_buf     := dv/unit/cpl_buf/files.f
+unit_top_unit_cpl_buf       := tb_aks_cpl_buf
+unit_files_unit_range_write := dv/unit/range_write/files.f
+unit_top_unit_range_write   := tb_aks_range_write
+unit_define_single          := +define+AKS_TB_STREAM_COUNT=1
+unit_define_vrf             := +define+AKS_TB_STREAM_COUNT=2
+
+define unit_run_rule
+$(DV_RUNS)/$(call dv_stem,$(1)).rc:
+	@mkdir -p $(DV_RUNS)/$(call dv_stem,$(1))
+	@echo "test $(call dv_stem,$(1))"
+	@cd $(DV_RUNS)/$(call dv_stem,$(1)) && timeout $(DV_TIMEOUT) \
+	  $(SIM_RUN) -f $(AKS_ROOT)/rtl/aks_lpm_single.f -f $(AKS_ROOT)/$(unit_files_$(call dv_field,2,$(1))) \
+	  $(unit_define_$(call dv_field,1,$(1))) $(SIM_TOP) $(unit_top_$(call dv_field,2,$(1))) \
+	  $(SIM_SEED) $(call dv_field,3,$(1)) > $(abspath $(DV_RUNS))/$(call dv_stem,$(1)).log 2>&1; \
+	  echo $$$$? > $(abspath $(DV_RUNS))/$(call dv_stem,$(1)).rc
+endef
+
+$(foreach test,$(UNIT_TESTS),$(eval $(call unit_run_rule,$(test))))
+
+UNIT_RC_FILES := $(foreach test,$(UNIT_TESTS),$(DV_RUNS)/$(call dv_stem,$(test)).rc)
+DV_TESTS      += $(UNIT_TESTS)
+.PHONY: $(UNIT_RC_FILES)
+dv-test: $(UNIT_RC_FILES)
+
+# ----------------------------------------------------------------------------
 # Protocol models, outside CI
 # ----------------------------------------------------------------------------
 model:
