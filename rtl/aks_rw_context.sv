@@ -525,8 +525,12 @@ module aks_rw_context
         end
       end
 
+      // A write error can still arrive here after the status was chosen
       CTX_DRAIN: begin
         if (reads_done && writes_q == '0) begin
+          if (err_q) begin
+            code_d = ST_MEMORY_ERROR;
+          end
           state_d = CTX_DONE;
         end
       end

@@ -106,7 +106,9 @@ module aks_rw_issue
 
   logic                                running_q;
 
-  assign cmd_ready_o = (state_q == ISSUE_EMPTY) && running_q;
+  // A command leaves the FIFO only with its status entry reserved, so the
+  // command FIFO level counts every command that has no status yet
+  assign cmd_ready_o = (state_q == ISSUE_EMPTY) && running_q && st_room_i;
   assign load        = cmd_valid_i && cmd_ready_o;
 
   // Registered range comparators
@@ -157,16 +159,14 @@ module aks_rw_issue
     unique case (state_q)
       ISSUE_EMPTY: begin
         if (load) begin
-          reserved_d = 1'b0;
-          state_d    = ISSUE_CHECK;
+          st_reserve_o = 1'b1;
+          reserved_d   = 1'b1;
+          state_d      = ISSUE_CHECK;
         end
       end
 
       ISSUE_CHECK: begin
-        if (!reserved_q) begin
-          st_reserve_o = st_room_i;
-          reserved_d   = st_room_i;
-        end else if (bad_q) begin
+        if (bad_q) begin
           code_d  = ST_BAD_COMMAND;
           state_d = ISSUE_STATUS;
         end else if (cmd_q.length == '0) begin
@@ -262,7 +262,7 @@ module aks_rw_issue
   assign status_o.seq    = cmd_q.seq;
   assign status_o.code   = code_q;
 
-  assign idle_o          = (state_q == ISSUE_EMPTY);
+  assign idle_o          = (state_q == ISSUE_EMPTY) && !load;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -274,6 +274,8 @@ module aks_rw_issue
   `AKS_ASSERT(start_onehot_a, $onehot0(start_o))
   `AKS_ASSERT(start_idle_context_a, (start_o & ctx_busy_i) == '0)
   `AKS_ASSERT(status_reserved_a, status_valid_o |-> reserved_q)
+  `AKS_ASSERT(check_reserved_a, state_q == ISSUE_CHECK |-> reserved_q)
+  `AKS_ASSERT(load_with_room_a, load |-> st_room_i)
   `AKS_ASSERT(marker_contexts_idle_a, marker_rsv_valid_o || marker_push_o |-> ctx_busy_i == '0)
   `AKS_ASSERT(marker_rsv_hold_a, marker_rsv_valid_o && !marker_rsv_ready_i |=> marker_rsv_valid_o)
   `AKS_ASSERT(default_write_marker_a, dflt_we_o |-> $past(marker_done_i))
