@@ -10,7 +10,7 @@ BUILD  ?= build
 BUILDS := single vrf
 JOBS   ?= $(shell nproc)
 
-.PHONY: all ci lint test elab synth model clean
+.PHONY: all ci lint test elab synth model mutants clean
 all: ci
 ci: lint test elab
 
@@ -66,6 +66,16 @@ UNIT_RC_FILES := $(foreach test,$(UNIT_TESTS),$(DV_RUNS)/$(call dv_stem,$(test))
 DV_TESTS      += $(UNIT_TESTS)
 .PHONY: $(UNIT_RC_FILES)
 dv-test: $(UNIT_RC_FILES)
+
+# ----------------------------------------------------------------------------
+# One test that fails make when it fails, for the mutants
+# ----------------------------------------------------------------------------
+check-%: $(DV_RUNS)/%.rc
+	@rc=$$(cat $<); test "$$rc" = 0 && grep -q "TEST PASSED" $(DV_RUNS)/$*.log || \
+	  { echo "$* failed with status $$rc"; exit 1; }
+
+mutants:
+	BUILD=$(BUILD) bash dv/mutants/run.sh
 
 # ----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -106,8 +106,15 @@ elaborates() {
 }
 
 run_test() {
-  local copy="$1" test="$2" log="$3"
+  local copy="$1" test="$2" log="$3" status rc_file
   timeout --kill-after=30 "$timeout_s" make -C "$copy" --no-print-directory "$test" > "$log" 2>&1
+  status=$?
+  # A run that the runner stopped on its own wall-clock limit is no kill
+  rc_file="$copy/build/dv/run/${test#check-}.rc"
+  if [ "$status" -ne 0 ] && [ -f "$rc_file" ] && [ "$(cat "$rc_file")" = 124 ]; then
+    status=124
+  fi
+  return "$status"
 }
 
 # ----------------------------------------------------------------------------
