@@ -107,7 +107,7 @@ elaborates() {
 
 run_test() {
   local copy="$1" test="$2" log="$3" status rc_file
-  timeout --kill-after=30 "$timeout_s" make -C "$copy" --no-print-directory BUILD=build "$test" > "$log" 2>timeout --kill-after=30 "$timeout_s" make -C "$copy" --no-print-directory "$test" > "$log" 2>&11
+  timeout --kill-after=30 "$timeout_s" make -C "$copy" --no-print-directory BUILD=build "$test" > "$log" 2>&1
   status=$?
   # A run that the runner stopped on its own wall-clock limit is no kill
   rc_file="$copy/build/dv/run/${test#check-}.rc"
