@@ -79,6 +79,9 @@ DV_UPDATE_TESTS := \
   vrf:update_model_m5:227:sim \
   vrf:update_model_ce1:228:sim \
   vrf:update_held_stream:231:sim \
+  single:register_errors:141:sim \
+  vrf:register_errors:241:sim \
+  vrf:update_quarantine_full:237:sim \
   single:update_random:132:sim \
   vrf:update_random:232:sim \
   single:update_wide_add:133:verilator \

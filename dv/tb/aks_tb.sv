@@ -367,8 +367,12 @@ module aks_tb;
     if (rst_n ? edges_after_reset < 2 : cycle > 0) begin
       if (|{key_tready, res_tvalid, awvalid, wvalid, bready, arvalid, rready, axil_awready, axil_wready, axil_bvalid,
             axil_arready, axil_rvalid, irq}) begin
-        tb_error($sformatf("a valid or ready of the block is high in reset (%s)",
-                           rst_n ? $sformatf("edge %0d after release", edges_after_reset + 1) : "rst_n low"));
+        tb_error($sformatf(
+                 "a valid or ready of the block is high in reset (%s)",
+                 rst_n ? $sformatf(
+                     "edge %0d after release", edges_after_reset + 1
+                 ) : "rst_n low"
+                 ));
       end
     end
   end

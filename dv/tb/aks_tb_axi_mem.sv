@@ -67,18 +67,18 @@ module aks_tb_axi_mem
   // --------------------------------------------------------------------------
   // Per-port state
   // --------------------------------------------------------------------------
-  access_t         read_wait       [PORTS] [       $];
-  access_t         write_wait      [PORTS] [       $];
-  access_t         write_addr      [PORTS] [       $];
-  write_data_t     write_data      [PORTS] [       $];
-  access_t         read_shown      [PORTS];
-  access_t         write_shown     [PORTS];
-  longint unsigned read_last_due   [PORTS] [ID_COUNT];
-  longint unsigned write_last_due  [PORTS] [ID_COUNT];
-  bit              read_outstanding[PORTS] [ID_COUNT];
-  logic [STRB_W-1:0] write_pending[longint unsigned];
-  int unsigned     descending_step;
-  bit              in_reset;
+  access_t                      read_wait       [PORTS]            [       $];
+  access_t                      write_wait      [PORTS]            [       $];
+  access_t                      write_addr      [PORTS]            [       $];
+  write_data_t                  write_data      [PORTS]            [       $];
+  access_t                      read_shown      [PORTS];
+  access_t                      write_shown     [PORTS];
+  longint unsigned              read_last_due   [PORTS]            [ID_COUNT];
+  longint unsigned              write_last_due  [PORTS]            [ID_COUNT];
+  bit                           read_outstanding[PORTS]            [ID_COUNT];
+  logic            [STRB_W-1:0] write_pending   [longint unsigned];
+  int unsigned                  descending_step;
+  bit                           in_reset;
 
   initial begin
     awready_o       = '0;
@@ -321,8 +321,12 @@ module aks_tb_axi_mem
 
       // Two writes outstanding on one beat never share a strobe
       if (write_pending.exists(access.beat) && (write_pending[access.beat] & access.strobe) != 0) begin
-        tb_error($sformatf("port %0d: write of beat 0x%0h overlaps the strobes 0x%08h of a write still outstanding",
-                           port, access.beat, write_pending[access.beat]));
+        tb_error($sformatf(
+                 "port %0d: write of beat 0x%0h overlaps the strobes 0x%08h of a write still outstanding",
+                 port,
+                 access.beat,
+                 write_pending[access.beat]
+                 ));
       end
       if (write_pending.exists(access.beat)) write_pending[access.beat] |= access.strobe;
       else write_pending[access.beat] = access.strobe;
@@ -347,6 +351,7 @@ module aks_tb_axi_mem
     wready_o[port]  <= mem_w_ready_percent >= 100 || $urandom_range(99) < mem_w_ready_percent;
   endtask
 
+  // verilog_format: off
   // --------------------------------------------------------------------------
   // AXI rules and port interleave
   // --------------------------------------------------------------------------
@@ -392,5 +397,7 @@ module aks_tb_axi_mem
                      !$isunknown({arvalid_i[port], awvalid_i[port], wvalid_i[port], rready_i[port], bready_i[port]}))
     else tb_error($sformatf("port %0d: a valid or ready of the block is X", port));
   end
+
+  // verilog_format: on
 
 endmodule

@@ -232,6 +232,7 @@ module aks_tb_axil_host
     end
   endtask
 
+  // verilog_format: off
   // --------------------------------------------------------------------------
   // Control-port rules on the block's side
   // --------------------------------------------------------------------------
@@ -256,5 +257,7 @@ module aks_tb_axil_host
   r_unasked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid_i |-> read_busy)
   else tb_error("control R without a read");
+
+  // verilog_format: on
 
 endmodule

@@ -1093,6 +1093,110 @@
     update_finish();
   endtask
 
+  // With one stream held the quarantine fills at 64 groups, and a further
+  // collapse waits for room instead of overwriting an entry
+  task automatic test_update_quarantine_full();
+    logic            [3:0] vrf;
+    longint unsigned       start;
+    int unsigned           collapses;
+    int unsigned           free;
+    int unsigned           allocated;
+    int unsigned           quarantined;
+    int unsigned           third;
+    if (STREAMS < 2) begin
+      tb_error("the quarantine-full test needs two streams");
+      return;
+    end
+    update_start();
+    set_full_rate();
+    vrf = update_vrf(9);
+    update_add(vrf, ip(10, 7, 0, 0), 16);
+    u_host.wait_commands();
+    update_region(vrf, ip(10, 7, 0, 0), 16);
+
+    // Stream 1 fills its slots and is then held
+    sink_hold[1] = 1;
+    for (int index = 0; index < 700; index++) begin
+      update_send(1, vrf, ip(10, 7, $urandom_range(127), $urandom_range(255)));
+    end
+    update_traffic_streams = 2'b01;
+    update_traffic_on = 1;
+    update_run(1_000);
+
+    // 64 collapses fill the quarantine
+    collapses = 0;
+    third = 0;
+    while (collapses < 64) begin
+      if (model.outstanding() < 8) begin
+        update_add(vrf, ip(10, 7, third, 64), 26);
+        update_delete(vrf, ip(10, 7, third, 64), 26);
+        collapses++;
+        third++;
+      end else begin
+        @(posedge clk);
+      end
+    end
+    u_host.wait_commands();
+    update_read_groups(free, allocated, quarantined);
+    $display("FIGURE quarantine_full collapses=%0d quarantined=%0d", collapses, quarantined);
+    if (quarantined != 64) begin
+      tb_error($sformatf("%0d groups quarantined after 64 collapses with stream 1 held", quarantined));
+    end
+
+    // The next collapse must wait while the quarantine is full
+    update_add(vrf, ip(10, 7, third, 64), 26);
+    update_delete(vrf, ip(10, 7, third, 64), 26);
+    start = cycle;
+    update_run(5_000);
+    if (model.outstanding() == 0) begin
+      tb_error("a collapse ended while the quarantine was full and stream 1 held");
+    end
+    update_read_groups(free, allocated, quarantined);
+    if (quarantined != 64) begin
+      tb_error($sformatf("%0d groups quarantined while the quarantine was full", quarantined));
+    end
+    if (results_received[1] != 0) tb_error("stream 1 delivered a result while held");
+
+    // Releasing stream 1 lets the waiting collapse finish and empties quarantine
+    sink_hold[1] = 0;
+    update_traffic_streams = 2'b11;
+    u_host.wait_commands();
+    update_check_groups("after stream 1 was released");
+    update_finish();
+  endtask
+
+  // Accesses that the register map refuses get SLVERR and change nothing
+  task automatic test_register_errors();
+    logic [ 1:0] resp;
+    logic [31:0] data;
+    logic [31:0] base;
+    update_start();
+
+    // Undefined address
+    u_host.write(12'h3F0, 32'h1, resp);
+    if (resp != AXI_RESP_SLVERR) tb_error($sformatf("write to an undefined address answered %0d", resp));
+    u_host.read(12'h3F0, data, resp);
+    if (resp != AXI_RESP_SLVERR) tb_error($sformatf("read of an undefined address answered %0d", resp));
+
+    // Read-only register
+    u_host.write(REG_ID, 32'h0, resp);
+    if (resp != AXI_RESP_SLVERR) tb_error($sformatf("write to ID answered %0d", resp));
+    u_host.read(REG_ID, data, resp);
+    if (resp != AXI_RESP_OKAY || data != ID_VALUE) tb_error($sformatf("ID reads 0x%08h after a write", data));
+
+    // Partial write strobe
+    u_host.write(REG_INT_ENABLE, 32'h7, resp, 4'h1);
+    if (resp != AXI_RESP_SLVERR) tb_error($sformatf("write with a partial strobe answered %0d", resp));
+
+    // Base register while enabled
+    u_host.read(REG_TABLE_BASE, base, resp);
+    u_host.write(REG_TABLE_BASE, base ^ 32'h1, resp);
+    if (resp != AXI_RESP_SLVERR) tb_error($sformatf("TABLE_BASE write while enabled answered %0d", resp));
+    u_host.read(REG_TABLE_BASE, data, resp);
+    if (data != base) tb_error("a refused TABLE_BASE write changed the register");
+    tb_note("register errors checked");
+  endtask
+
   // A collapse with cover length 0 writes all zeros, so deleting
   // the default afterwards leaves misses
   task automatic test_update_collapse_cover_zero();
@@ -2517,6 +2621,8 @@
       "update_default_third_value": test_update_default_third_value();
       "update_wide_add": test_update_wide_add_over_groups();
       "update_held_stream": test_update_held_stream();
+      "register_errors": test_register_errors();
+      "update_quarantine_full": test_update_quarantine_full();
       "update_cover_zero": test_update_collapse_cover_zero();
       "update_publish_error": test_update_publish_error();
       "update_error_collapses": test_update_error_collapses();
