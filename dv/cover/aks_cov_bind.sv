@@ -1,0 +1,44 @@
+// ============================================================================
+// aks_cov_bind.sv
+// Binding of the test-plan cover points into the design
+// ============================================================================
+
+bind aks_lpm aks_cov_lpm #(
+    .STREAM_COUNT(STREAM_COUNT)
+) u_cov_lpm (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .grp_valid_i    (grp_valid),
+    .grp_port_i     (grp_port),
+    .grp_ready_i    (grp_ready),
+    .res_tdata_i    (m_res_tdata_o),
+    .res_tvalid_i   (m_res_tvalid_o),
+    .res_tready_i   (m_res_tready_i),
+    .st_push_i      (st_push),
+    .st_i           (status),
+    .q_push_valid_i (q_push_valid),
+    .q_push_marker_i(q_push_marker),
+    .alloc_ready_i  (alloc_ready),
+    .groups_free_i  (groups_free),
+    .dflt_we_i      (dflt_we),
+    .dflt_i         (dflt),
+    .rresp_i        (m_axi_rresp_i),
+    .rvalid_i       (m_axi_rvalid_i),
+    .rready_i       (m_axi_rready_o),
+    .bresp_i        (m_axi_bresp_i),
+    .bvalid_i       (m_axi_bvalid_i),
+    .bready_i       (m_axi_bready_o)
+);
+
+bind aks_cpl_buf aks_cov_cpl_buf u_cov_cpl_buf (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .bank_req_i(bank_req)
+);
+
+bind aks_rs_port aks_cov_rs_port u_cov_rs_port (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .arb_valid_i(arb_valid),
+    .id_avail_i (id_avail)
+);

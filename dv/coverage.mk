@@ -1,0 +1,122 @@
+# ============================================================================
+# coverage.mk
+# Line, branch and cover-point coverage of the RTL
+# ============================================================================
+
+COV_OUT     := $(BUILD)/cov
+COV_LIMIT   ?= 90
+COV_TIMEOUT ?= 600
+COV_WAIVERS := $(AKS_ROOT)/dv/coverage_waivers
+COV_REPORT  := $(AKS_ROOT)/dv/coverage_report.py
+COV_POINTS  := $(wildcard $(AKS_ROOT)/dv/cover/aks_cov_*.sv)
+
+# ----------------------------------------------------------------------------
+# Runs: model:test:seed
+# ----------------------------------------------------------------------------
+# "exhaust" is the single build with 16 groups; "unit" is the completion
+# buffer's own testbench, which takes no test name.
+COV_TESTS := \
+  single:update_model_m1:124 \
+  single:update_model_m5:127 \
+  single:update_model_ce1:128 \
+  single:update_model_u1:120 \
+  single:update_group_read_error:105 \
+  single:update_bad_commands:115 \
+  single:update_publish_error:108 \
+  single:update_id_exhaustion:110 \
+  single:update_default_route:101 \
+  single:update_reset:113 \
+  single:slverr_first:4 \
+  single:static_direct:1 \
+  vrf:update_model_m1:224 \
+  vrf:slverr_group:26 \
+  vrf:backpressure:24 \
+  exhaust:update_exhaustion:104 \
+  unit:cpl_buf:1
+
+cov_field = $(word $(1),$(subst :, ,$(2)))
+cov_stem  = $(call cov_field,1,$(1))-$(call cov_field,2,$(1))-$(call cov_field,3,$(1))
+
+# ----------------------------------------------------------------------------
+# Models
+# ----------------------------------------------------------------------------
+# The C++ is compiled without optimization: it builds about three times
+# faster, and the chosen runs are short enough that the slower model costs
+# less than it saves.
+COV_FLAGS := --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
+             -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user --prefix Vcov
+COV_CXX   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+COV_MODELS := single vrf exhaust unit
+
+COV_TOP_single  := aks_tb
+COV_TOP_vrf     := aks_tb
+COV_TOP_exhaust := aks_tb
+COV_TOP_unit    := tb_aks_cpl_buf
+
+COV_ARGS_single  := -f $(AKS_ROOT)/rtl/aks_lpm_single.f -f $(AKS_ROOT)/dv/tb/aks_tb.f \
+                    -f $(AKS_ROOT)/dv/cover/cover.f
+COV_ARGS_vrf     := -f $(AKS_ROOT)/rtl/aks_lpm_vrf.f -f $(AKS_ROOT)/dv/tb/aks_tb.f \
+                    -f $(AKS_ROOT)/dv/cover/cover.f +define+AKS_TB_VRF
+COV_ARGS_exhaust := $(COV_ARGS_single) +define+AKS_TB_GROUP_COUNT=16
+COV_ARGS_unit    := -f $(AKS_ROOT)/rtl/aks_lpm_single.f -f $(AKS_ROOT)/dv/unit/cpl_buf/files.f
+
+COV_SOURCES := $(wildcard $(AKS_ROOT)/rtl/*.sv $(AKS_ROOT)/rtl/*.svh $(AKS_ROOT)/rtl/*.f \
+                 $(AKS_ROOT)/dv/tb/* $(AKS_ROOT)/dv/tests/*.svh $(AKS_ROOT)/dv/unit/cpl_buf/*) \
+               $(COV_POINTS) $(AKS_ROOT)/dv/cover/cover.f
+
+$(COV_OUT)/model/%/Vcov.mk: $(COV_SOURCES)
+	@mkdir -p $(@D)
+	@echo "coverage model $*"
+	@verilator $(COV_FLAGS) --top-module $(COV_TOP_$*) $(COV_ARGS_$*) -Mdir $(@D) -o cov_model \
+	  > $(@D)/verilate.log 2>&1 || (tail -20 $(@D)/verilate.log; exit 1)
+
+# Keep the generated makefiles, so that an unchanged model is not rebuilt
+.SECONDARY: $(foreach model,$(COV_MODELS),$(COV_OUT)/model/$(model)/Vcov.mk)
+
+$(COV_OUT)/model/%/cov_model: $(COV_OUT)/model/%/Vcov.mk
+	+@$(MAKE) -s -C $(@D) -f Vcov.mk $(COV_CXX) cov_model > $(@D)/build.log 2>&1 || \
+	  (tail -20 $(@D)/build.log; exit 1)
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# A run records its exit status; the report step checks every run.
+define cov_run_rule
+$(COV_OUT)/run/$(call cov_stem,$(1)).rc: $(COV_OUT)/model/$(call cov_field,1,$(1))/cov_model
+	@rm -rf $(COV_OUT)/run/$(call cov_stem,$(1)) && mkdir -p $(COV_OUT)/run/$(call cov_stem,$(1))
+	@echo "coverage run $(call cov_stem,$(1))"
+	@cd $(COV_OUT)/run/$(call cov_stem,$(1)) && timeout $(COV_TIMEOUT) \
+	  $(abspath $(COV_OUT))/model/$(call cov_field,1,$(1))/cov_model \
+	  +verilator+seed+$(call cov_field,3,$(1)) +TEST=$(call cov_field,2,$(1)) +CASES=$(AKS_ROOT)/dv/tests/cases \
+	  +verilator+coverage+file+coverage.dat > log 2>&1; \
+	  echo $$$$? > $(abspath $(COV_OUT))/run/$(call cov_stem,$(1)).rc
+endef
+
+$(foreach test,$(COV_TESTS),$(eval $(call cov_run_rule,$(test))))
+
+COV_RC := $(foreach test,$(COV_TESTS),$(COV_OUT)/run/$(call cov_stem,$(test)).rc)
+
+# ----------------------------------------------------------------------------
+# Merge and report
+# ----------------------------------------------------------------------------
+# A top-level test passes with "TEST PASSED", the unit testbench with
+# "0 failed"; a run that fails or leaves no coverage fails the target.
+.PHONY: coverage
+coverage: $(COV_RC)
+	@failed=0; for rc in $(COV_RC); do \
+	  run=$${rc%.rc}; \
+	  if [ "$$(cat $$rc)" != 0 ] || ! grep -qE '^TEST PASSED|^[0-9]+ passed, 0 failed' $$run/log || \
+	     [ ! -s $$run/coverage.dat ]; then \
+	    echo "FAIL run $$(basename $$run)"; failed=1; fi; \
+	done; \
+	rm -f $(COV_OUT)/merged.dat $(COV_OUT)/report.txt; \
+	verilator_coverage --write $(COV_OUT)/merged.dat $(COV_RC:.rc=/coverage.dat) || failed=1; \
+	rm -rf $(COV_OUT)/annotated; \
+	verilator_coverage --annotate $(COV_OUT)/annotated --annotate-min 1 $(COV_OUT)/merged.dat \
+	  > /dev/null || failed=1; \
+	python3 $(COV_REPORT) --data $(COV_OUT)/merged.dat --rtl $(AKS_ROOT)/rtl \
+	  --files $(AKS_ROOT)/rtl/aks_lpm_single.f $(AKS_ROOT)/rtl/aks_lpm_vrf.f \
+	  --waivers $(COV_WAIVERS) --cover $(COV_POINTS) --limit $(COV_LIMIT) \
+	  --out $(COV_OUT)/report.txt || failed=1; \
+	exit $$failed
