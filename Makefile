@@ -32,6 +32,8 @@ lint-%:
 include tools/sim.mk
 include tools/synth.mk
 include dv/dv.mk
+include dv/coverage.mk
+include dv/formal/formal.mk
 
 # ----------------------------------------------------------------------------
 # Unit testbenches, reported with the top-level tests
