@@ -12,7 +12,7 @@ JOBS   ?= $(shell nproc)
 
 .PHONY: all ci lint test elab synth model mutants clean
 all: ci
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped build
