@@ -1,0 +1,116 @@
+# Aksu-LPM
+
+Aksu-LPM is an IPv4 longest-prefix-match engine written in SystemVerilog. It
+resolves one destination address per clock at 320 MHz against a DIR-24-8 table
+held in external HBM behind four AXI4 ports, and it changes routes while
+lookups run. Every lookup returns the match under the route set as it stood
+before or after each update that overlapped it.
+
+## Block diagram
+
+```
+            key streams (AXI4-Stream, 64 bit)                 result streams
+                   |                                                ^
+                   v                                                |
+           +---------------+    slot alloc     +--------------------+--+
+           |  key intake   |------------------>|   completion buffer   |
+           | credit, slots |<------------------| banks, group re-issue |
+           +-------+-------+   credit return   | in-order release      |
+                   | first-level reads         +----+-------------^----+
+                   v                     group reads |             | lookup responses
+           +-------------------------------------------v-------------+----+
+           |                      read scheduler                          |
+           |  per port: three queues, arbiter, 256 IDs, ID table, R lanes |
+           +---------+---------------------------------------^------------+
+                     | AR                        R            | update reads
+                     v                                        v
+      AXI4 x4 <==================================>  +----------------------+  AW, W, B
+      (256-bit data, 34-bit address)               |  range-write engine  |=========> AXI4 x4
+                                                   |  four contexts       |
+           +--------------+    +---------------+   +---+-----------+------+
+           |    group     |<-->|    epoch      |<------+           |
+           |  allocator   |    |   tracker     |                   | commands, status
+           +--------------+    +---------------+       +-----------+------+
+                                                       |  control/status  |<== AXI4-Lite
+                                                       +------------------+==> irq_o
+```
+
+## Builds
+
+| Top            | Key streams | VRF tables | Completion slots per stream |
+|----------------|-------------|------------|-----------------------------|
+| aks_lpm_single | 1           | 1          | 1,024                       |
+| aks_lpm_vrf    | 2           | 16         | 512                         |
+
+Both tops have the parameter GROUP_COUNT (65,536 in the shipped builds, lower
+for exhaustion tests). The ports, registers, formats and error outcomes are
+specified in [doc/interface.rst](doc/interface.rst), the microarchitecture is
+described in [doc/design.rst](doc/design.rst), and the design review's findings
+with their covering tests are in [doc/design_review.rst](doc/design_review.rst).
+Software sees the block through the register header
+[sw/aks_lpm_regs.h](sw/aks_lpm_regs.h).
+
+## Features
+
+- One key per clock over one stream, or over two independent streams with 16
+  VRF tables selected per key, results in key order per stream.
+- DIR-24-8 table in external memory over four 256-bit AXI4 masters with an
+  address interleave, 256 read IDs per port and out-of-order responses.
+- Hitless add and delete commands through AXI4-Lite: up to four commands in
+  flight with a range hazard check, depth-compare read-modify-write with
+  WSTRB, group creation with fill before publish, collapse of uniform groups
+  with quarantine until every lookup that could hold the old pointer has
+  retired, and default routes changed through an epoch marker.
+- Memory errors end lookups with status memory error and commands with
+  MEMORY_ERROR, with the group accounting of the specification.
+- Counters, a 16-entry command FIFO, a 16-entry status FIFO with sequence
+  numbers, and an interrupt.
+
+## Build and test
+
+The test command is:
+
+```
+make ci
+```
+
+It runs `make lint` (Verilator -Wall and slang on both builds, waivers with
+their reasons in rtl/lint/waivers.vlt), `make test` (the unit testbenches of
+the completion buffer and the range-write engine, and every top-level test
+of both builds in the simulator and in Verilator, with assertions on) and
+`make elab` (the synthesis tool's check for latches, combinational loops and
+undriven or multiply driven nets). `make test` prints one line per test and a
+final line `N passed, N failed`. A failing test that is on the known-issues
+list ([dv/known_issues.txt](dv/known_issues.txt)) is reported but does not
+fail the run.
+
+Other targets:
+
+| Target        | What it does                                                    |
+|---------------|-----------------------------------------------------------------|
+| `make synth`  | Synthesis of both tops at full size on ASAP7, with a summary    |
+| `make mutants`| The 30 mutants of dv/mutants/mutants.csv against their tests    |
+| `make model`  | The Murphi models of the update protocol (needs rumur)          |
+
+The tools behind each target and their versions are listed in
+[tools/README.rst](tools/README.rst).
+
+## Measured results
+
+The table below gives the figures against the requirements' targets, with the
+make target that measured each.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Keys accepted per cycle, 100,000 keys, latency 40 to 250, 30% in groups, aks_lpm_single | 0.98 | 1.0000 | `make test` (throughput) |
+| The same, aks_lpm_vrf, both streams | 0.98 | 1.0000 | `make test` (throughput) |
+| The same, aks_lpm_vrf, one stream alone | 0.98 | 0.9988 to 0.9994 | `make test` (throughput_one) |
+| The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9993 | `make test` (update_throughput) |
+| Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 11 | `make test` (latency) |
+| Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 55 to 59 | `make test` (update_latency_40, update_latency_250, update_throughput) |
+| Worst setup slack at 3.125 ns, slow corner, placement estimate, single / vrf | 0 ps | +225 / +61 ps | `make synth` |
+
+## Known issues
+
+Open items are listed, one line each with its reason, in
+[dv/known_issues.txt](dv/known_issues.txt).
