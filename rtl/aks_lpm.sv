@@ -441,6 +441,58 @@ module aks_lpm
       alloc_ready |-> (32'(groups_free) + 32'(groups_allocated) + 32'(groups_quarantined) == 32'(GROUP_COUNT)),
       clk_i, rst_n)
   `AKS_ASSERT(fl_push_ready_a, fl_valid |-> fl_ready[fl_port], clk_i, rst_n)
+
+`ifndef AKS_ASSERT_OFF
+  // Owner of every group, kept for the group invariants only
+  typedef enum logic [1:0] {
+    SHADOW_FREE,
+    SHADOW_ALLOCATED,
+    SHADOW_QUARANTINED
+  } shadow_e;
+
+  shadow_e group_shadow_q[GROUP_COUNT];
+  logic    rw_free_fire;
+  logic    ep_free_fire;
+  logic    quarantine_push;
+
+  assign rw_free_fire    = rw_free_valid && rw_free_ready;
+  assign ep_free_fire    = ep_free_valid && ep_free_ready;
+  assign quarantine_push = q_push_valid && !q_push_marker;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int group = 0; group < GROUP_COUNT; group++) begin
+        group_shadow_q[group] <= SHADOW_FREE;
+      end
+    end else begin
+      if (grp_take) begin
+        group_shadow_q[grp_id] <= SHADOW_ALLOCATED;
+      end
+      if (rw_free_fire) begin
+        group_shadow_q[rw_free_group] <= SHADOW_FREE;
+      end
+      if (quarantine_push) begin
+        group_shadow_q[q_push_group] <= SHADOW_QUARANTINED;
+      end
+      if (ep_free_fire) begin
+        group_shadow_q[ep_free_group] <= SHADOW_FREE;
+      end
+    end
+  end
+
+  `AKS_ASSERT(take_in_range_a, grp_take |-> 32'(grp_id) < GROUP_COUNT, clk_i, rst_n)
+  `AKS_ASSERT(take_free_group_a, grp_take |-> group_shadow_q[grp_id] == SHADOW_FREE, clk_i, rst_n)
+  `AKS_ASSERT(rw_free_in_range_a, rw_free_fire |-> 32'(rw_free_group) < GROUP_COUNT, clk_i, rst_n)
+  `AKS_ASSERT(rw_free_allocated_a,
+              rw_free_fire |-> group_shadow_q[rw_free_group] == SHADOW_ALLOCATED, clk_i, rst_n)
+  `AKS_ASSERT(quarantine_in_range_a, quarantine_push |-> 32'(q_push_group) < GROUP_COUNT, clk_i,
+              rst_n)
+  `AKS_ASSERT(quarantine_allocated_a,
+              quarantine_push |-> group_shadow_q[q_push_group] == SHADOW_ALLOCATED, clk_i, rst_n)
+  `AKS_ASSERT(ep_free_in_range_a, ep_free_fire |-> 32'(ep_free_group) < GROUP_COUNT, clk_i, rst_n)
+  `AKS_ASSERT(ep_free_quarantined_a,
+              ep_free_fire |-> group_shadow_q[ep_free_group] == SHADOW_QUARANTINED, clk_i, rst_n)
+`endif
   `AKS_ASSERT(grp_push_port_a, grp_valid && grp_ready[grp_port] |-> grp_port == port_of(
                                grp_req.beat), clk_i, rst_n)
   `AKS_ASSERT(fl_push_port_a, fl_valid |-> fl_port == port_of(fl_req.beat), clk_i, rst_n)
