@@ -10,7 +10,7 @@ BUILD  ?= build
 BUILDS := single vrf
 JOBS   ?= $(shell nproc)
 
-.PHONY: all ci lint test elab synth model mutants clean
+.PHONY: all ci lint test elab synth model mutants exhaustion-full clean
 all: ci
 ci: lint test elab coverage formal mutants
 
@@ -68,6 +68,14 @@ UNIT_RC_FILES := $(foreach test,$(UNIT_TESTS),$(DV_RUNS)/$(call dv_stem,$(test))
 DV_TESTS      += $(UNIT_TESTS)
 .PHONY: $(UNIT_RC_FILES)
 dv-test: $(UNIT_RC_FILES)
+
+# ----------------------------------------------------------------------------
+# Group exhaustion at the full 65,536 groups, outside CI for its length
+# ----------------------------------------------------------------------------
+DV_LONG_TESTS := single:update_exhaustion_full:150:sim
+$(foreach test,$(DV_LONG_TESTS),$(eval $(call dv_run_rule,$(test))))
+
+exhaustion-full: check-sim-single-update_exhaustion_full-150
 
 # ----------------------------------------------------------------------------
 # One test that fails make when it fails, for the mutants

@@ -847,6 +847,30 @@
     update_finish();
   endtask
 
+  // Exhaustion at the full group count, run outside CI for its length
+  task automatic test_update_exhaustion_full();
+    logic [3:0] vrf;
+    watchdog_cycles = 60_000_000;
+    update_start();
+    vrf = update_vrf(2);
+    update_expect_groups("after reset", GROUPS, 0, 0);
+    for (int index = 0; index < GROUPS; index++) begin
+      while (model.outstanding() >= 12) @(posedge clk);
+      update_add(vrf, {8'd10, 16'(index), 8'd16}, 28);
+      if (index % 8192 == 8191) tb_note($sformatf("%0d groups taken", index + 1));
+    end
+    u_host.wait_commands();
+    update_expect_groups("all groups taken", 0, GROUPS, 0);
+    update_add_refused(vrf, ip(11, 0, 0, 64), 26, ST_NO_GROUP);
+    u_host.wait_commands();
+    update_expect_groups("after NO_GROUP", 0, GROUPS, 0);
+    update_region(vrf, ip(10, 0, 0, 0), 8);
+    update_region(vrf, ip(11, 0, 0, 0), 24);
+    update_traffic_on = 1;
+    update_run(2_000);
+    update_finish();
+  endtask
+
   // SLVERR on the group read of a lookup and on a group read of an update
   task automatic test_update_group_read_error();
     logic            [ 3:0] vrf;
@@ -2617,6 +2641,7 @@
       "update_short_over_groups": test_update_short_over_groups();
       "update_collapse": test_update_collapse_quarantine();
       "update_exhaustion": test_update_group_exhaustion();
+      "update_exhaustion_full": test_update_exhaustion_full();
       "update_group_read_error": test_update_group_read_error();
       "update_default_third_value": test_update_default_third_value();
       "update_wide_add": test_update_wide_add_over_groups();
