@@ -574,23 +574,23 @@ the same case.
 ====  ==============================================  ==================================  ==============================
 Id    Rule removed                                    Check that failed                   Top-level test
 ====  ==============================================  ==================================  ==============================
-U1    Marker waits for earlier lookups                Result is a third value             update_default_third_value
+U1    Marker waits for earlier lookups                Result is a third value             update_default_third_value,
+                                                                                          update_model_u1
 U2    Quarantine entry waits for lookups              Group reused while a lookup holds   update_collapse,
                                                       it                                  update_held_stream
-U3    Default-route command waits for idle contexts   Result is a third value             update_status_order (order
-                                                                                          only)
+U3    Default-route command waits for idle contexts   Result is a third value             update_model_u3
 U4    Context returns its reservation after a         Deadlock                            update_error_collapses
       collapse error
-U6    Group quarantined only after the collapse       Published group quarantined         None yet
+U6    Group quarantined only after the collapse       Published group quarantined         update_model_u6
       write's B
-M1    WSTRB covers only changed entries               First-level entry lost a write      None yet
+M1    WSTRB covers only changed entries               First-level entry lost a write      update_model_m1
 M3    Pointer write waits for every fill B            Pointer written before the fill     Fill check of the update
                                                                                           monitor, in every update test
-M4    Range hazard check                              Overlapping commands run together   update_status_order
-M5    Collapse write waits for the group writes' B    Collapse written before the group   None yet
+M4    Range hazard check                              Overlapping commands run together   update_model_m4
+M5    Collapse write waits for the group writes' B    Collapse written before the group   update_model_m5
                                                       writes
 M6    First-level read reserves visit-list places     Visit-list overflow                 update_wide_add
-M7    Hazard compare sees the previous cycle's start  Overlapping commands run together   update_status_order
+M7    Hazard compare sees the previous cycle's start  Overlapping commands run together   update_model_m4
 ====  ==============================================  ==================================  ==============================
 
 The models also fixed these points, which the RTL follows:

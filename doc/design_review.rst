@@ -80,8 +80,9 @@ No.  Failing case                                    Severity         Fix       
                                                                       section 8.4).
 ===  ==============================================  ===============  ============================================  ========================================
 
-The table names the covering tests and does not record their results. A
-test that fails is listed in dv/known_issues.txt.
+Every covering test named above passed in both builds it runs in, in the
+run of ``make test`` on the design as it now stands. A test that fails is
+listed in dv/known_issues.txt.
 
 2 Protocol Models
 =================
@@ -95,9 +96,9 @@ the microarchitecture.
 ===  ==============================================  ===============  ============================================  ========================================
 No.  Failing case                                    Severity         Fix                                           Covered by
 ===  ==============================================  ===============  ============================================  ========================================
-14   A delete of 10.1.0.0/16 with cover length 0     Recovery         The specification states that NOT_FOUND from  update_publish_error for the collapse
-     gets SLVERR on its first-level write, which     misread          a resent delete means the first attempt took  write. No directed test yet for the
-     the memory applied, and ends with                                effect, and the host counts it as done        first-level write.
+14   A delete of 10.1.0.0/16 with cover length 0     Recovery         The specification states that NOT_FOUND from  update_model_ce1 for the first-level
+     gets SLVERR on its first-level write, which     misread          a resent delete means the first attempt took  write, update_publish_error for the
+     the memory applied, and ends with                                effect, and the host counts it as done        collapse write
      MEMORY_ERROR. The host resends it as recovery,                   (Aksu-LPM Interface Specification, section
      the resent delete finds nothing to change and                    8.4).
      ends with NOT_FOUND, which a host expecting OK

@@ -74,23 +74,29 @@ The test command is:
 make ci
 ```
 
-It runs `make lint` (Verilator -Wall and slang on both builds, waivers with
-their reasons in rtl/lint/waivers.vlt), `make test` (the unit testbenches of
-the completion buffer and the range-write engine, and every top-level test
-of both builds in the simulator and in Verilator, with assertions on) and
-`make elab` (the synthesis tool's check for latches, combinational loops and
-undriven or multiply driven nets). `make test` prints one line per test and a
-final line `N passed, N failed`. A failing test that is on the known-issues
-list ([dv/known_issues.txt](dv/known_issues.txt)) is reported but does not
-fail the run.
+It runs these targets, each of which fails the run when a check fails or
+cannot run:
 
-Other targets:
+| Target          | What it does |
+|-----------------|--------------|
+| `make lint`     | Verilator -Wall and slang on both builds, waivers with their reasons in rtl/lint/waivers.vlt |
+| `make test`     | The unit testbenches of the completion buffer and the range-write engine, and every top-level test of both builds in the simulator and in Verilator, with assertions on; one line per test and a final line `N passed, N failed` |
+| `make elab`     | The synthesis tool's check for latches, combinational loops and undriven or multiply driven nets |
+| `make coverage` | Line and branch coverage in Verilator over a set of tests, against 90%, with the test plan's cover points; exclusions and their reasons are in dv/coverage_waivers |
+| `make formal`   | SymbiYosys proofs of the FIFO, register slice, ID pool, arbiter and quarantine order (dv/formal/README.rst), and the same properties as assertions in the simulator |
+| `make mutants`  | The 30 mutants of dv/mutants/mutants.csv, each on a copy of the RTL against its test (dv/mutants/README.rst) |
 
-| Target        | What it does                                                    |
-|---------------|-----------------------------------------------------------------|
-| `make synth`  | Synthesis of both tops at full size on ASAP7, with a summary    |
-| `make mutants`| The 30 mutants of dv/mutants/mutants.csv against their tests    |
-| `make model`  | The Murphi models of the update protocol (needs rumur)          |
+A failing test that is on the known-issues list
+([dv/known_issues.txt](dv/known_issues.txt)) is reported but does not fail the
+run.
+
+Targets outside CI:
+
+| Target                | What it does |
+|-----------------------|--------------|
+| `make synth`          | Synthesis of both tops at full size on ASAP7, with a summary of slack, worst paths, cells, area and macros |
+| `make exhaustion-full`| Group exhaustion at the full 65,536 groups (about 9.6 million cycles) |
+| `make model`          | The Murphi models of the update protocol (needs the rumur package) |
 
 The tools behind each target and their versions are listed in
 [tools/README.rst](tools/README.rst).
@@ -108,7 +114,9 @@ make target that measured each.
 | The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9993 | `make test` (update_throughput) |
 | Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 11 | `make test` (latency) |
 | Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 55 to 59 | `make test` (update_latency_40, update_latency_250, update_throughput) |
-| Worst setup slack at 3.125 ns, slow corner, placement estimate, single / vrf | 0 ps | +225 / +61 ps | `make synth` |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +82 / +78 ps | `make synth` |
+| Line / branch coverage of the RTL | 90% | 98.4% / 96.5% | `make coverage` |
+| Mutants killed, of 30 | 28, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 ## Known issues
 
