@@ -120,29 +120,41 @@ run_test() {
 # ----------------------------------------------------------------------------
 # Baselines, once per test
 # ----------------------------------------------------------------------------
+jobs_max="${MUTANT_JOBS:-4}"
+
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+    wait -n
+  done
+}
+
 declare -A baseline
 base_copy="$work/baseline"
 make_copy "$base_copy"
 while IFS=$'\t' read -r id file line old new test; do
   [ -n "$test" ] || continue
   [ -n "${baseline[$test]:-}" ] && continue
-  if run_test "$base_copy" "$test" "$work/baseline_$test.log"; then
-    baseline[$test]=pass
-  else
-    baseline[$test]=fail
-  fi
+  baseline[$test]=started
+  throttle
+  (
+    if run_test "$base_copy" "$test" "$work/baseline_$test.log"; then
+      echo pass > "$work/baseline_$test.verdict"
+    else
+      echo fail > "$work/baseline_$test.verdict"
+    fi
+  ) &
 done <<< "$rows"
+wait
+for test in "${!baseline[@]}"; do
+  baseline[$test]="$(cat "$work/baseline_$test.verdict" 2> /dev/null || echo fail)"
+done
 
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
-results="$work/results.csv"
-echo "id,file,line,test,verdict" > "$results"
-failures=0
-
-while IFS=$'\t' read -r id file line old new test; do
-  copy="$work/$id"
-  verdict=""
+mutate() {
+  local id="$1" file="$2" line="$3" old="$4" new="$5" test="$6"
+  local copy="$work/$id" verdict="" status
   if [ -z "$test" ]; then
     verdict=notest
   elif [ "${baseline[$test]}" != pass ]; then
@@ -172,6 +184,21 @@ while IFS=$'\t' read -r id file line old new test; do
   if [ "$verdict" = survived ] && printf '%s\n' "$waived_ids" | grep -qx "$id"; then
     verdict=waived
   fi
+  echo "$verdict" > "$work/$id.verdict"
+}
+
+while IFS=$'\t' read -r id file line old new test; do
+  rm -f "$work/$id.verdict"
+  throttle
+  mutate "$id" "$file" "$line" "$old" "$new" "$test" &
+done <<< "$rows"
+wait
+
+results="$work/results.csv"
+echo "id,file,line,test,verdict" > "$results"
+failures=0
+while IFS=$'\t' read -r id file line old new test; do
+  verdict="$(cat "$work/$id.verdict" 2> /dev/null || echo crashed)"
   # Every other verdict counts against the run
   case "$verdict" in
     killed | waived) ;;
