@@ -438,8 +438,15 @@ so one write is outstanding. A read is decoded in the cycle after its AR
 handshake, and ARREADY stays low until the R handshake. Single registers are
 decoded on the full address, and register arrays by block.
 
-The event inputs (keys taken, releases, statuses, lost groups and the group
-counts) are registered before they reach the counters. STATUS.IDLE is
+The read channel, the read multiplexer, the counters and the group-count
+snapshot are placed in aks_cs_regs, below aks_ctrl_status. The event inputs
+(keys taken, releases, statuses, lost groups and the group counts) are
+registered before they reach the counters. In the decode cycle of a
+GROUPS_FREE read the registered allocated and quarantined counts are loaded
+into two snapshot registers, taken at the same edge as the free count being
+returned, and reads of GROUPS_ALLOCATED and GROUPS_QUARANTINED return the
+snapshot. Assertions check that a snapshot taken after ALLOC_READY sums to
+GROUP_COUNT and that it holds until the next GROUPS_FREE read. STATUS.IDLE is
 registered from the idle outputs of the intake and the range-write engine
 and an empty command FIFO, and it is held low in the cycle in which a
 command leaves the FIFO, so that a base register write right after a push

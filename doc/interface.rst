@@ -490,9 +490,12 @@ Offset  Name                   Access  Reset        Fields
 0x118   LOOKUP_ERRORS          RO      0x0          Results released with status memory error
 0x120   CMD_DONE[c]            RO      0x0          Commands ended with status code c, c = 0 to 4
         (0x120 + 4c)
-0x140   GROUPS_FREE            RO      see below    [16:0] groups free
-0x144   GROUPS_ALLOCATED       RO      0x0          [16:0] groups allocated
-0x148   GROUPS_QUARANTINED     RO      0x0          [16:0] groups in quarantine
+0x140   GROUPS_FREE            RO      see 6.3      [16:0] groups free, live count. A read captures
+                                                    the snapshot of the next two registers
+0x144   GROUPS_ALLOCATED       RO      0x0          [16:0] groups allocated, as captured by the
+                                                    latest GROUPS_FREE read
+0x148   GROUPS_QUARANTINED     RO      0x0          [16:0] groups in quarantine, as captured by
+                                                    the latest GROUPS_FREE read
 0x14C   GROUPS_LOST            RO      0x0          Groups whose state a memory error left undecided
 ======  =====================  ======  ===========  ==================================================
 
@@ -521,9 +524,22 @@ nothing. A CMD_PUSH write makes IDLE low before the next write is checked, so
 a base write that follows a push is refused until the pushed command has
 ended.
 
-GROUPS_FREE, GROUPS_ALLOCATED and GROUPS_QUARANTINED are live counts, not
-counters. Once ALLOC_READY is set they sum to GROUP_COUNT at every read.
-Before that GROUPS_FREE is undefined.
+GROUPS_FREE is a live count, not a counter. A read of GROUPS_FREE returns the
+free count and, in the same clock cycle, captures the allocated and
+quarantined counts into GROUPS_ALLOCATED and GROUPS_QUARANTINED. These two
+registers return the captured values and do not follow the live counts. They
+keep their values until the next read of GROUPS_FREE, however many groups
+change state in between, and read 0x0 until the first read of GROUPS_FREE
+after reset. A read of GROUPS_ALLOCATED or GROUPS_QUARANTINED captures
+nothing. Software reads one set of group counts in this order:
+
+1. GROUPS_FREE, which returns the free count and takes the snapshot.
+2. GROUPS_ALLOCATED and GROUPS_QUARANTINED, in either order.
+
+Once ALLOC_READY is set, the free count returned by every GROUPS_FREE read
+and the two values it captured sum to GROUP_COUNT under any update load.
+Before that the values of GROUPS_FREE and of a snapshot are undefined.
+GROUPS_LOST is a live counter and is not part of the snapshot.
 
 KEYS_IN counts keys taken into the block, a few cycles after their stream
 handshake. RESULTS_OUT, HITS, MISSES and LOOKUP_ERRORS count results as they

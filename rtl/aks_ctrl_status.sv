@@ -1,6 +1,6 @@
 // ============================================================================
 // aks_ctrl_status.sv
-// Control port, registers, command and status FIFOs, counters
+// Control port writes, command and status FIFOs, interrupt
 // ============================================================================
 
 `include "aks_assert.svh"
@@ -72,33 +72,18 @@ module aks_ctrl_status
   // Register fields
   // ==========================================================================
   localparam int unsigned WORD_W = 32;
-  localparam int unsigned COUNTER_W = 32;
-  localparam int unsigned CODE_COUNT = 5;
-  localparam int unsigned CODE_SLOTS = 8;
   localparam int unsigned CMD_LEVEL_W = $clog2(CMD_FIFO_DEPTH + 1);
   localparam int unsigned ST_LEVEL_W = $clog2(STATUS_FIFO_DEPTH + 1);
 
-  localparam int unsigned BUILD_VERSION_LSB = 16;
-  localparam int unsigned BUILD_VRF_LSB = 8;
-  localparam int unsigned BUILD_STREAM_LSB = 0;
   localparam int unsigned CTRL_ENABLE_BIT = 0;
-  localparam int unsigned STATUS_IDLE_BIT = 0;
-  localparam int unsigned STATUS_ALLOC_READY_BIT = 1;
   localparam int unsigned CMD_OP_BIT = 0;
   localparam int unsigned CMD_VRF_LSB = 8;
   localparam int unsigned CMD_LENGTH_LSB = 16;
   localparam int unsigned CMD_COVER_LENGTH_LSB = 24;
-  localparam int unsigned LEVEL_CMD_LSB = 0;
-  localparam int unsigned LEVEL_STATUS_LSB = 8;
-  localparam int unsigned LEVEL_SEQ_LSB = 16;
-  localparam int unsigned POP_VALID_BIT = 31;
-  localparam int unsigned POP_CODE_LSB = 24;
-  localparam int unsigned POP_SEQ_LSB = 0;
   localparam int unsigned INT_W = 3;
   localparam int unsigned INT_CMD_STATUS_BIT = 0;
   localparam int unsigned INT_CMD_FAILED_BIT = 1;
   localparam int unsigned INT_LOOKUP_ERROR_BIT = 2;
-  localparam int unsigned ROUTE_VALID_BIT = 31;
 
   localparam logic [3:0] WSTRB_FULL = 4'hF;
 
@@ -402,116 +387,18 @@ module aks_ctrl_status
   assign default_route_o = default_route_q;
 
   // ==========================================================================
-  // Event capture and status inputs
+  // Idle
   // ==========================================================================
-  logic        [ STREAM_COUNT-1:0] key_taken_q;
-  logic        [ STREAM_COUNT-1:0] release_q;
-  res_status_e                     release_status_q;
-  logic                            st_push_q;
-  cmd_status_e                     st_code_q;
-  logic                            lost_group_q;
-  logic        [GROUP_COUNT_W-1:0] groups_free_q;
-  logic        [GROUP_COUNT_W-1:0] groups_allocated_q;
-  logic        [GROUP_COUNT_W-1:0] groups_quarantined_q;
-  logic                            alloc_ready_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      key_taken_q          <= '0;
-      release_q            <= '0;
-      release_status_q     <= RES_MISS;
-      st_push_q            <= 1'b0;
-      st_code_q            <= ST_OK;
-      lost_group_q         <= 1'b0;
-      groups_free_q        <= '0;
-      groups_allocated_q   <= '0;
-      groups_quarantined_q <= '0;
-      alloc_ready_q        <= 1'b0;
-      idle_q               <= 1'b0;
-      cmd_pop_q            <= 1'b0;
+      idle_q    <= 1'b0;
+      cmd_pop_q <= 1'b0;
     end else begin
-      key_taken_q <= key_taken_i;
-      release_q <= release_i;
-      release_status_q <= release_status_i;
-      st_push_q <= st_push_i;
-      st_code_q <= st_i.code;
-      lost_group_q <= lost_group_i;
-      groups_free_q <= groups_free_i;
-      groups_allocated_q <= groups_allocated_i;
-      groups_quarantined_q <= groups_quarantined_i;
-      alloc_ready_q <= alloc_ready_i;
       // The engine's idle is registered, so a command popped in this cycle or
       // the one before is not yet visible in it
       cmd_pop_q <= cmd_valid_o && cmd_ready_i;
-      idle_q               <= lookup_idle_i && update_idle_i && (cmd_level == '0) &&
-                              !(cmd_valid_o && cmd_ready_i) && !cmd_pop_q;
-    end
-  end
-
-  // ==========================================================================
-  // Counters
-  // ==========================================================================
-  logic [STREAM_MAX-1:0][COUNTER_W-1:0] keys_in_q;
-  logic [STREAM_MAX-1:0][COUNTER_W-1:0] results_out_q;
-  logic [CODE_SLOTS-1:0][COUNTER_W-1:0] cmd_done_q;
-  logic [ COUNTER_W-1:0]                hits_q;
-  logic [ COUNTER_W-1:0]                misses_q;
-  logic [ COUNTER_W-1:0]                lookup_errors_q;
-  logic [ COUNTER_W-1:0]                groups_lost_q;
-  logic                                 released;
-
-  assign released = (release_q != '0);
-
-  for (genvar s = 0; s < STREAM_MAX; s++) begin : g_stream_count
-    if (s < STREAM_COUNT) begin : g_used
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          keys_in_q[s]     <= '0;
-          results_out_q[s] <= '0;
-        end else begin
-          keys_in_q[s]     <= keys_in_q[s] + COUNTER_W'(key_taken_q[s]);
-          results_out_q[s] <= results_out_q[s] + COUNTER_W'(release_q[s]);
-        end
-      end
-    end else begin : g_unused
-      assign keys_in_q[s]     = '0;
-      assign results_out_q[s] = '0;
-    end
-  end
-
-  for (genvar c = 0; c < CODE_SLOTS; c++) begin : g_code_count
-    if (c < CODE_COUNT) begin : g_used
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          cmd_done_q[c] <= '0;
-        end else if (st_push_q && st_code_q == cmd_status_e'(c)) begin
-          cmd_done_q[c] <= cmd_done_q[c] + 1'b1;
-        end
-      end
-    end else begin : g_unused
-      assign cmd_done_q[c] = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hits_q          <= '0;
-      misses_q        <= '0;
-      lookup_errors_q <= '0;
-      groups_lost_q   <= '0;
-    end else begin
-      if (released && release_status_q == RES_HIT) begin
-        hits_q <= hits_q + 1'b1;
-      end
-      if (released && release_status_q == RES_MISS) begin
-        misses_q <= misses_q + 1'b1;
-      end
-      if (released && release_status_q == RES_MEM_ERROR) begin
-        lookup_errors_q <= lookup_errors_q + 1'b1;
-      end
-      if (lost_group_q) begin
-        groups_lost_q <= groups_lost_q + 1'b1;
-      end
+      idle_q    <= lookup_idle_i && update_idle_i && (cmd_level == '0) &&
+                   !(cmd_valid_o && cmd_ready_i) && !cmd_pop_q;
     end
   end
 
@@ -560,167 +447,61 @@ module aks_ctrl_status
   assign irq_o = irq_q;
 
   // ==========================================================================
-  // Read channel
+  // Read port and counters
   // ==========================================================================
-  logic                  ar_ready_q;
-  logic                  ar_held_q;
-  logic                  ar_held_d;
-  logic [REG_ADDR_W-1:0] ar_addr_q;
-  logic                  r_valid_q;
-  logic                  r_valid_d;
-  logic [    WORD_W-1:0] r_data_q;
-  logic [           1:0] r_resp_q;
-  logic                  ar_fire;
-  logic                  r_fire;
-  logic                  read_go;
-  logic [    WORD_W-1:0] read_data;
-  logic                  read_hit;
-  logic                  read_pop;
-
-  assign ar_fire   = s_axil_arvalid_i && ar_ready_q;
-  assign r_fire    = r_valid_q && s_axil_rready_i;
-  assign read_go   = ar_held_q;
-
-  assign ar_held_d = (ar_held_q && !read_go) || ar_fire;
-  assign r_valid_d = (r_valid_q && !r_fire) || read_go;
-  assign st_pop    = read_go && read_pop && st_head_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_ready_q <= 1'b0;
-      ar_held_q  <= 1'b0;
-      r_valid_q  <= 1'b0;
-      r_data_q   <= '0;
-      r_resp_q   <= AXI_RESP_OKAY;
-    end else begin
-      ar_ready_q <= !ar_held_d && !r_valid_d;
-      ar_held_q  <= ar_held_d;
-      r_valid_q  <= r_valid_d;
-      if (read_go) begin
-        r_data_q <= read_data;
-        r_resp_q <= read_hit ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ar_fire) begin
-      ar_addr_q <= s_axil_araddr_i;
-    end
-  end
-
-  assign s_axil_arready_o = ar_ready_q;
-  assign s_axil_rvalid_o  = r_valid_q;
-  assign s_axil_rdata_o   = r_data_q;
-  assign s_axil_rresp_o   = r_resp_q;
-
-  // ==========================================================================
-  // Read data
-  // ==========================================================================
-  localparam int unsigned ROUTE_INDEX_W = $clog2(VRF_MAX);
-  localparam int unsigned STREAM_INDEX_W = $clog2(STREAM_MAX);
-  localparam int unsigned CODE_INDEX_W = $clog2(CODE_SLOTS);
-  localparam int unsigned ROUTE_BLOCK_LSB = ROUTE_INDEX_W + 2;
-  localparam int unsigned STREAM_BLOCK_LSB = STREAM_INDEX_W + 2;
-  localparam int unsigned CODE_BLOCK_LSB = CODE_INDEX_W + 2;
-
-  logic [VRF_MAX-1:0][WORD_W-1:0] route_word;
-  logic [ WORD_W-1:0]             build_word;
-  logic [ WORD_W-1:0]             cmd_ctrl_word;
-  logic [ WORD_W-1:0]             cmd_level_word;
-  logic [ WORD_W-1:0]             pop_word;
-
-  for (genvar v = 0; v < VRF_MAX; v++) begin : g_route_word
-    always_comb begin
-      route_word[v]                  = '0;
-      route_word[v][ROUTE_VALID_BIT] = default_route_q[v].valid;
-      route_word[v][NEXT_HOP_W-1:0]  = default_route_q[v].next_hop;
-    end
-  end
+  logic [WORD_W-1:0] cmd_ctrl_word;
 
   always_comb begin
-    build_word                                   = '0;
-    build_word[BUILD_VERSION_LSB+:16]            = VERSION_VALUE;
-    build_word[BUILD_VRF_LSB+:8]                 = 8'(VRF_COUNT);
-    build_word[BUILD_STREAM_LSB+:8]              = 8'(STREAM_COUNT);
-
     cmd_ctrl_word                                = '0;
     cmd_ctrl_word[CMD_OP_BIT]                    = cmd_op_q;
     cmd_ctrl_word[CMD_VRF_LSB+:VRF_W]            = cmd_vrf_q;
     cmd_ctrl_word[CMD_LENGTH_LSB+:DEPTH_W]       = cmd_length_q;
     cmd_ctrl_word[CMD_COVER_LENGTH_LSB+:DEPTH_W] = cmd_cover_length_q;
-
-    cmd_level_word                               = '0;
-    cmd_level_word[LEVEL_CMD_LSB+:CMD_LEVEL_W]   = cmd_level;
-    cmd_level_word[LEVEL_STATUS_LSB+:ST_LEVEL_W] = st_level;
-    cmd_level_word[LEVEL_SEQ_LSB+:SEQ_W]         = cmd_seq_q;
-
-    pop_word                                     = '0;
-    pop_word[POP_VALID_BIT]                      = st_head_valid;
-    if (st_head_valid) begin
-      pop_word[POP_CODE_LSB+:$bits(cmd_status_e)] = st_head.code;
-      pop_word[POP_SEQ_LSB+:SEQ_W]                = st_head.seq;
-    end
   end
 
-  // Register arrays are decoded by block, single registers by full address
-  always_comb begin
-    read_data = '0;
-    read_hit  = 1'b1;
-    read_pop  = 1'b0;
-    if (ar_addr_q[1:0] != 2'b00) begin
-      read_hit = 1'b0;
-    end else if (ar_addr_q[REG_ADDR_W-1:ROUTE_BLOCK_LSB]
-                 == REG_DEFAULT_ROUTE[REG_ADDR_W-1:ROUTE_BLOCK_LSB]) begin
-      read_data = route_word[ar_addr_q[2+:ROUTE_INDEX_W]];
-    end else if (ar_addr_q[REG_ADDR_W-1:STREAM_BLOCK_LSB]
-                 == REG_KEYS_IN[REG_ADDR_W-1:STREAM_BLOCK_LSB]) begin
-      read_data = keys_in_q[ar_addr_q[2+:STREAM_INDEX_W]];
-    end else if (ar_addr_q[REG_ADDR_W-1:STREAM_BLOCK_LSB]
-                 == REG_RESULTS_OUT[REG_ADDR_W-1:STREAM_BLOCK_LSB]) begin
-      read_data = results_out_q[ar_addr_q[2+:STREAM_INDEX_W]];
-    end else if (ar_addr_q[REG_ADDR_W-1:CODE_BLOCK_LSB]
-                 == REG_CMD_DONE[REG_ADDR_W-1:CODE_BLOCK_LSB]) begin
-      read_hit  = (ar_addr_q[2+:CODE_INDEX_W] < CODE_INDEX_W'(CODE_COUNT));
-      read_data = cmd_done_q[ar_addr_q[2+:CODE_INDEX_W]];
-    end else begin
-      case (ar_addr_q)
-        REG_ID:                 read_data = ID_VALUE;
-        REG_BUILD:              read_data = build_word;
-        REG_GROUP_COUNT:        read_data = WORD_W'(GROUP_COUNT);
-        REG_CTRL:               read_data = WORD_W'(enable_q);
-        REG_STATUS: begin
-          read_data[STATUS_IDLE_BIT]        = idle_q;
-          read_data[STATUS_ALLOC_READY_BIT] = alloc_ready_q;
-        end
-        REG_TABLE_BASE:         read_data = WORD_W'(table_base_q);
-        REG_GROUP_BASE:         read_data = WORD_W'(group_base_q);
-        REG_CMD_CTRL:           read_data = cmd_ctrl_word;
-        REG_CMD_PREFIX:         read_data = cmd_prefix_q;
-        REG_CMD_NEXT_HOP:       read_data = WORD_W'(cmd_next_hop_q);
-        REG_CMD_COVER_NEXT_HOP: read_data = WORD_W'(cmd_cover_next_hop_q);
-        REG_CMD_PUSH:           read_data = '0;
-        REG_CMD_LEVEL:          read_data = cmd_level_word;
-        REG_STATUS_POP: begin
-          read_data = pop_word;
-          read_pop  = 1'b1;
-        end
-        REG_INT_STATUS:         read_data = WORD_W'(int_status);
-        REG_INT_ENABLE:         read_data = WORD_W'(int_enable_q);
-        REG_HITS:               read_data = hits_q;
-        REG_MISSES:             read_data = misses_q;
-        REG_LOOKUP_ERRORS:      read_data = lookup_errors_q;
-        REG_GROUPS_FREE:        read_data = WORD_W'(groups_free_q);
-        REG_GROUPS_ALLOCATED:   read_data = WORD_W'(groups_allocated_q);
-        REG_GROUPS_QUARANTINED: read_data = WORD_W'(groups_quarantined_q);
-        REG_GROUPS_LOST:        read_data = groups_lost_q;
-        default:                read_hit = 1'b0;
-      endcase
-    end
-    if (!read_hit) begin
-      read_data = '0;
-    end
-  end
+  aks_cs_regs #(
+      .STREAM_COUNT(STREAM_COUNT),
+      .VRF_COUNT   (VRF_COUNT),
+      .GROUP_COUNT (GROUP_COUNT),
+      .INT_W       (INT_W)
+  ) u_regs (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .s_axil_araddr_i     (s_axil_araddr_i),
+      .s_axil_arvalid_i    (s_axil_arvalid_i),
+      .s_axil_arready_o    (s_axil_arready_o),
+      .s_axil_rdata_o      (s_axil_rdata_o),
+      .s_axil_rresp_o      (s_axil_rresp_o),
+      .s_axil_rvalid_o     (s_axil_rvalid_o),
+      .s_axil_rready_i     (s_axil_rready_i),
+      .enable_i            (enable_q),
+      .idle_i              (idle_q),
+      .table_base_i        (table_base_q),
+      .group_base_i        (group_base_q),
+      .cmd_ctrl_word_i     (cmd_ctrl_word),
+      .cmd_prefix_i        (cmd_prefix_q),
+      .cmd_next_hop_i      (cmd_next_hop_q),
+      .cmd_cover_next_hop_i(cmd_cover_next_hop_q),
+      .cmd_seq_i           (cmd_seq_q),
+      .cmd_level_i         (cmd_level),
+      .st_level_i          (st_level),
+      .int_status_i        (int_status),
+      .int_enable_i        (int_enable_q),
+      .default_route_i     (default_route_q),
+      .st_head_valid_i     (st_head_valid),
+      .st_head_i           (st_head),
+      .st_pop_o            (st_pop),
+      .key_taken_i         (key_taken_i),
+      .release_i           (release_i),
+      .release_status_i    (release_status_i),
+      .st_push_i           (st_push_i),
+      .st_code_i           (st_i.code),
+      .lost_group_i        (lost_group_i),
+      .groups_free_i       (groups_free_i),
+      .groups_allocated_i  (groups_allocated_i),
+      .groups_quarantined_i(groups_quarantined_i),
+      .alloc_ready_i       (alloc_ready_i)
+  );
 
   // Protection bits carry no meaning for this slave
   logic prot_unused;
@@ -732,23 +513,15 @@ module aks_ctrl_status
   `AKS_ASSERT_STATIC(streams_in_range_a, STREAM_COUNT >= 1 && STREAM_COUNT <= STREAM_MAX)
   `AKS_ASSERT_STATIC(vrfs_in_range_a, VRF_COUNT >= 1 && VRF_COUNT <= VRF_MAX)
   `AKS_ASSERT_STATIC(groups_in_range_a, GROUP_COUNT >= 1 && GROUP_COUNT <= GROUP_MAX)
-  `AKS_ASSERT_STATIC(route_block_aligned_a, REG_DEFAULT_ROUTE[ROUTE_BLOCK_LSB-1:0] == '0)
-  `AKS_ASSERT_STATIC(keys_block_aligned_a, REG_KEYS_IN[STREAM_BLOCK_LSB-1:0] == '0)
-  `AKS_ASSERT_STATIC(results_block_aligned_a, REG_RESULTS_OUT[STREAM_BLOCK_LSB-1:0] == '0)
-  `AKS_ASSERT_STATIC(code_block_aligned_a, REG_CMD_DONE[CODE_BLOCK_LSB-1:0] == '0)
 
   // Host side of the control port
   `AKS_ASSERT_HANDSHAKE(aw_hold_a, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i)
   `AKS_ASSERT_HANDSHAKE(w_hold_a, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i, s_axil_wstrb_i
                         })
-  `AKS_ASSERT_HANDSHAKE(ar_hold_a, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i)
 
   // Slave side of the control port
   `AKS_ASSERT_HANDSHAKE(b_hold_a, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
-  `AKS_ASSERT_HANDSHAKE(r_hold_a, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o
-                        })
   `AKS_ASSERT_NEVER(write_while_response_a, write_go && b_valid_q)
-  `AKS_ASSERT_NEVER(read_while_response_a, read_go && r_valid_q)
   `AKS_ASSERT_NEVER(write_ready_while_held_a, (aw_ready_q && aw_held_q) || (w_ready_q && w_held_q))
   `AKS_ASSERT_KNOWN(axil_valid_known_a, {s_axil_bvalid_o, s_axil_rvalid_o, irq_o})
   `AKS_ASSERT_KNOWN(axil_ready_known_a, {s_axil_awready_o, s_axil_wready_o, s_axil_arready_o})
@@ -760,7 +533,6 @@ module aks_ctrl_status
   `AKS_ASSERT_NEVER(push_without_reservation_a, st_push_i && st_reserved_q == '0)
   `AKS_ASSERT(reservation_balance_a, 32'(st_level) + 32'(st_reserved_q) <= STATUS_FIFO_DEPTH)
   `AKS_ASSERT(occupancy_match_a, st_occupied_q == st_level + st_reserved_q)
-  `AKS_ASSERT(status_code_range_a, st_push_i |-> 32'(st_i.code) < CODE_COUNT)
   `AKS_ASSERT_KNOWN(status_events_known_a, {st_reserve_i, st_push_i, cmd_ready_i})
 
   // Event inputs

@@ -22,6 +22,7 @@ ${AKS_ROOT}/rtl/aks_rw_write_port.sv
 ${AKS_ROOT}/rtl/aks_range_write.sv
 ${AKS_ROOT}/rtl/aks_group_alloc.sv
 ${AKS_ROOT}/rtl/aks_epoch_tracker.sv
+${AKS_ROOT}/rtl/aks_cs_regs.sv
 ${AKS_ROOT}/rtl/aks_ctrl_status.sv
 ${AKS_ROOT}/rtl/aks_lpm.sv
 ${AKS_ROOT}/rtl/aks_lpm_vrf.sv

@@ -146,4 +146,25 @@
 #define AKS_LPM_DEFAULT_ROUTE_HOP_SHIFT   0u
 #define AKS_LPM_DEFAULT_ROUTE_HOP_MASK    0x00FFFFFFu
 
+/* ----------------------------------------------------------------------------
+ * Group counts
+ * ----------------------------------------------------------------------------
+ */
+#define AKS_LPM_GROUPS_SHIFT              0u
+#define AKS_LPM_GROUPS_MASK               0x0001FFFFu
+
+/* A read of GROUPS_FREE captures the allocated and quarantined counts of the
+ * same cycle, and GROUPS_ALLOCATED and GROUPS_QUARANTINED return only those
+ * captured values. Read GROUPS_FREE first so that the three sum to
+ * GROUP_COUNT. read32 is the caller's accessor, taking a register offset.
+ */
+#define AKS_LPM_READ_GROUP_COUNTS(read32, free, allocated, quarantined)       \
+  do {                                                                        \
+    (free)        = (read32)(AKS_LPM_REG_GROUPS_FREE) & AKS_LPM_GROUPS_MASK;  \
+    (allocated)   = (read32)(AKS_LPM_REG_GROUPS_ALLOCATED) &                  \
+                    AKS_LPM_GROUPS_MASK;                                      \
+    (quarantined) = (read32)(AKS_LPM_REG_GROUPS_QUARANTINED) &                \
+                    AKS_LPM_GROUPS_MASK;                                      \
+  } while (0)
+
 #endif /* AKS_LPM_REGS_H */
