@@ -172,6 +172,21 @@ module aks_lpm
   logic                                             lost_group;
   logic                                             update_idle;
 
+  // Handshake outputs of the units, before the reset gate
+  logic        [ STREAM_COUNT-1:0]                  key_tready;
+  logic        [ STREAM_COUNT-1:0]                  res_tvalid;
+  logic        [   PORT_COUNT-1:0]                  axi_awvalid;
+  logic        [   PORT_COUNT-1:0]                  axi_wvalid;
+  logic        [   PORT_COUNT-1:0]                  axi_bready;
+  logic        [   PORT_COUNT-1:0]                  axi_arvalid;
+  logic        [   PORT_COUNT-1:0]                  axi_rready;
+  logic                                             axil_awready;
+  logic                                             axil_wready;
+  logic                                             axil_bvalid;
+  logic                                             axil_arready;
+  logic                                             axil_rvalid;
+  logic                                             irq;
+
   // --------------------------------------------------------------------------
   // Lookup path
   // --------------------------------------------------------------------------
@@ -184,7 +199,7 @@ module aks_lpm
       .rst_ni        (rst_n),
       .s_key_tdata_i (s_key_tdata_i),
       .s_key_tvalid_i(s_key_tvalid_i),
-      .s_key_tready_o(s_key_tready_o),
+      .s_key_tready_o(key_tready),
       .enable_i      (enable),
       .table_base_i  (table_base),
       .fl_valid_o    (fl_valid),
@@ -219,14 +234,14 @@ module aks_lpm
       .m_axi_arlen_o  (m_axi_arlen_o),
       .m_axi_arsize_o (m_axi_arsize_o),
       .m_axi_arburst_o(m_axi_arburst_o),
-      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arvalid_o(axi_arvalid),
       .m_axi_arready_i(m_axi_arready_i),
       .m_axi_rid_i    (m_axi_rid_i),
       .m_axi_rdata_i  (m_axi_rdata_i),
       .m_axi_rresp_i  (m_axi_rresp_i),
       .m_axi_rlast_i  (m_axi_rlast_i),
       .m_axi_rvalid_i (m_axi_rvalid_i),
-      .m_axi_rready_o (m_axi_rready_o),
+      .m_axi_rready_o (axi_rready),
       .lk_rsp_valid_o (lk_rsp_valid),
       .lk_rsp_o       (lk_rsp),
       .lk_rsp_ready_i (lk_rsp_ready),
@@ -253,7 +268,7 @@ module aks_lpm
       .group_base_i    (group_base),
       .default_route_i (default_route),
       .m_res_tdata_o   (m_res_tdata_o),
-      .m_res_tvalid_o  (m_res_tvalid_o),
+      .m_res_tvalid_o  (res_tvalid),
       .m_res_tready_i  (m_res_tready_i),
       .release_o       (release_slot),
       .release_status_o(release_status),
@@ -293,17 +308,17 @@ module aks_lpm
       .m_axi_awlen_o   (m_axi_awlen_o),
       .m_axi_awsize_o  (m_axi_awsize_o),
       .m_axi_awburst_o (m_axi_awburst_o),
-      .m_axi_awvalid_o (m_axi_awvalid_o),
+      .m_axi_awvalid_o (axi_awvalid),
       .m_axi_awready_i (m_axi_awready_i),
       .m_axi_wdata_o   (m_axi_wdata_o),
       .m_axi_wstrb_o   (m_axi_wstrb_o),
       .m_axi_wlast_o   (m_axi_wlast_o),
-      .m_axi_wvalid_o  (m_axi_wvalid_o),
+      .m_axi_wvalid_o  (axi_wvalid),
       .m_axi_wready_i  (m_axi_wready_i),
       .m_axi_bid_i     (m_axi_bid_i),
       .m_axi_bresp_i   (m_axi_bresp_i),
       .m_axi_bvalid_i  (m_axi_bvalid_i),
-      .m_axi_bready_o  (m_axi_bready_o),
+      .m_axi_bready_o  (axi_bready),
       .grp_avail_i     (grp_avail),
       .grp_id_i        (grp_id),
       .grp_take_o      (grp_take),
@@ -375,21 +390,21 @@ module aks_lpm
       .s_axil_awaddr_i     (s_axil_awaddr_i),
       .s_axil_awprot_i     (s_axil_awprot_i),
       .s_axil_awvalid_i    (s_axil_awvalid_i),
-      .s_axil_awready_o    (s_axil_awready_o),
+      .s_axil_awready_o    (axil_awready),
       .s_axil_wdata_i      (s_axil_wdata_i),
       .s_axil_wstrb_i      (s_axil_wstrb_i),
       .s_axil_wvalid_i     (s_axil_wvalid_i),
-      .s_axil_wready_o     (s_axil_wready_o),
+      .s_axil_wready_o     (axil_wready),
       .s_axil_bresp_o      (s_axil_bresp_o),
-      .s_axil_bvalid_o     (s_axil_bvalid_o),
+      .s_axil_bvalid_o     (axil_bvalid),
       .s_axil_bready_i     (s_axil_bready_i),
       .s_axil_araddr_i     (s_axil_araddr_i),
       .s_axil_arprot_i     (s_axil_arprot_i),
       .s_axil_arvalid_i    (s_axil_arvalid_i),
-      .s_axil_arready_o    (s_axil_arready_o),
+      .s_axil_arready_o    (axil_arready),
       .s_axil_rdata_o      (s_axil_rdata_o),
       .s_axil_rresp_o      (s_axil_rresp_o),
-      .s_axil_rvalid_o     (s_axil_rvalid_o),
+      .s_axil_rvalid_o     (axil_rvalid),
       .s_axil_rready_i     (s_axil_rready_i),
       .enable_o            (enable),
       .table_base_o        (table_base),
@@ -415,20 +430,40 @@ module aks_lpm
       .alloc_ready_i       (alloc_ready),
       .lookup_idle_i       (lookup_idle),
       .update_idle_i       (update_idle),
-      .irq_o               (irq_o)
+      .irq_o               (irq)
   );
+
+  // --------------------------------------------------------------------------
+  // Handshake outputs held low in reset
+  // --------------------------------------------------------------------------
+  // The gate takes the synchronized reset net itself rather than a register,
+  // so every VALID and READY is low from the moment reset asserts, even before
+  // the first clock edge has cleared the registers behind it
+  assign s_key_tready_o   = key_tready & {STREAM_COUNT{rst_n}};
+  assign m_res_tvalid_o   = res_tvalid & {STREAM_COUNT{rst_n}};
+  assign m_axi_awvalid_o  = axi_awvalid & {PORT_COUNT{rst_n}};
+  assign m_axi_wvalid_o   = axi_wvalid & {PORT_COUNT{rst_n}};
+  assign m_axi_bready_o   = axi_bready & {PORT_COUNT{rst_n}};
+  assign m_axi_arvalid_o  = axi_arvalid & {PORT_COUNT{rst_n}};
+  assign m_axi_rready_o   = axi_rready & {PORT_COUNT{rst_n}};
+  assign s_axil_awready_o = axil_awready & rst_n;
+  assign s_axil_wready_o  = axil_wready & rst_n;
+  assign s_axil_bvalid_o  = axil_bvalid & rst_n;
+  assign s_axil_arready_o = axil_arready & rst_n;
+  assign s_axil_rvalid_o  = axil_rvalid & rst_n;
+  assign irq_o            = irq & rst_n;
 
   // --------------------------------------------------------------------------
   // Fixed AXI4 attributes
   // --------------------------------------------------------------------------
-  assign m_axi_awlock_o  = '0;
-  assign m_axi_awcache_o = {PORT_COUNT{4'b0011}};
-  assign m_axi_awprot_o  = '0;
-  assign m_axi_awqos_o   = '0;
-  assign m_axi_arlock_o  = '0;
-  assign m_axi_arcache_o = {PORT_COUNT{4'b0011}};
-  assign m_axi_arprot_o  = '0;
-  assign m_axi_arqos_o   = '0;
+  assign m_axi_awlock_o   = '0;
+  assign m_axi_awcache_o  = {PORT_COUNT{4'b0011}};
+  assign m_axi_awprot_o   = '0;
+  assign m_axi_awqos_o    = '0;
+  assign m_axi_arlock_o   = '0;
+  assign m_axi_arcache_o  = {PORT_COUNT{4'b0011}};
+  assign m_axi_arprot_o   = '0;
+  assign m_axi_arqos_o    = '0;
 
   // --------------------------------------------------------------------------
   // Assertions
