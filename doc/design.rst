@@ -615,7 +615,84 @@ The models also fixed these points, which the RTL follows:
   the beats of one context go to different ports and AXI ordering by ID
   does not help.
 
-11 Build Status
+11 Test Plan
+============
+
+Top-level tests are listed in dv/dv.mk by build and seed. ``make coverage``
+reruns a subset of them, listed in dv/coverage.mk, in Verilator. It fails
+unless line and branch coverage of the RTL each reach 90% and every cover
+point below is hit at least once. Exclusions and their reasons are kept in
+dv/coverage_waivers. The cover points are written in dv/cover/ and bound
+into the RTL modules, so the RTL itself carries none.
+
+11.1 Lookup path and status codes
+---------------------------------
+
+The cover points below check that the tests reach the busy and error cases
+of the lookup path and every status code.
+
+=========================  ====================================================  ==============================
+Cover point                Condition                                             Test (build)
+=========================  ====================================================  ==============================
+bank_conflict_c            Two or more response lanes want one completion-       static_direct (single)
+                           buffer bank in one cycle
+group_reissue_single_c     A group read is re-issued                             slverr_first (single)
+group_reissue_vrf_c        A group read is re-issued                             backpressure (vrf)
+result_backpressure_c      A result waits with TREADY low                        backpressure (vrf)
+result_hit_c               A result with status hit is taken                     static_direct (single)
+result_miss_c              A result with status miss is taken                    static_direct (single)
+result_memory_error_c      A result with status memory error is taken            slverr_first (single)
+rresp_error_c              A read returns an RRESP other than OKAY               slverr_first (single)
+bresp_error_c              A write returns a BRESP other than OKAY               update_publish_error (single)
+id_pool_exhausted_c        A read waits because every AXI ID of its port is in   update_id_exhaustion (single)
+                           flight
+status_ok_c                A command ends with OK                                update_default_route (single)
+status_bad_command_c       A command ends with BAD_COMMAND                       update_bad_commands (single)
+status_not_found_c         A command ends with NOT_FOUND                         update_bad_commands (single)
+status_no_group_c          A command ends with NO_GROUP                          update_exhaustion (16 groups)
+status_memory_error_c      A command ends with MEMORY_ERROR                      update_group_read_error
+                                                                                 (single)
+collapse_c                 A collapsed group enters quarantine                   update_model_m5 (single)
+groups_exhausted_c         The allocator is ready and has no free group          update_exhaustion (16 groups)
+default_route_set_c        A default-route register is written valid             update_default_route (single)
+default_route_removed_c    A default-route register is cleared                   update_default_route (single)
+=========================  ====================================================  ==============================
+
+11.2 Update path
+----------------
+
+The cover points below check that the tests reach the full queues, waits,
+errors and resets of the update path. They read the issue state, the
+context states, FIFO levels and error flags.
+
+==========================  ===================================================  ==============================
+Cover point                 Condition                                            Test (build)
+==========================  ===================================================  ==============================
+range_hazard_wait_c         The command held at the head of the command FIFO     update_model_m4 (single)
+                            overlaps a busy context for two cycles or more
+contexts_all_busy_c         All four contexts are busy                           update_fifo_full (single)
+visit_list_full_c           A context holds four first-level beats of groups     update_visit_full (single)
+                            to visit
+collapse_quarantine_full_c  A collapse waits for a quarantine entry while the    update_quarantine_full (vrf)
+                            quarantine FIFO is full
+command_push_refused_c      A CMD_PUSH write gets SLVERR because the command     update_fifo_full (single)
+                            FIFO holds 16 commands
+status_fifo_full_c          The status FIFO holds 16 statuses                    update_fifo_full (single)
+marker_retire_wait_c        A default-route marker has waited 16 cycles or more  update_default_route (single)
+                            for earlier lookups to retire
+reset_in_flight_c           Reset is asserted while a context is busy            update_reset (single)
+fill_write_error_c          A fill write of a group-creating add returns an      update_access_errors (single)
+                            error
+pointer_write_error_c       A pointer write returns an error                     update_publish_error (single)
+recheck_read_error_c        The read of e after a failed pointer or collapse     update_publish_error (single)
+                            write returns an error
+==========================  ===================================================  ==============================
+
+The marker bound of 16 cycles is used because a marker passes an empty
+epoch tracker in about five cycles, so only a longer wait shows lookups
+still in flight.
+
+12 Build Status
 ===============
 
 Every unit described here is built. Tests that fail, targets not yet met and

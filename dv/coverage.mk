@@ -19,6 +19,7 @@ COV_TESTS := \
   single:update_model_m1:124 \
   single:update_model_m5:127 \
   single:update_model_ce1:128 \
+  single:update_model_m4:126 \
   single:update_model_u1:120 \
   single:update_group_read_error:105 \
   single:update_bad_commands:115 \
@@ -26,11 +27,15 @@ COV_TESTS := \
   single:update_id_exhaustion:110 \
   single:update_default_route:101 \
   single:update_reset:113 \
+  single:update_fifo_full:114 \
+  single:update_access_errors:112 \
+  single:update_visit_full:136 \
   single:slverr_first:4 \
   single:static_direct:1 \
   vrf:update_model_m1:224 \
   vrf:slverr_group:26 \
   vrf:backpressure:24 \
+  vrf:update_quarantine_full:237 \
   exhaust:update_exhaustion:104 \
   unit:cpl_buf:1
 

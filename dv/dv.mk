@@ -82,6 +82,8 @@ DV_UPDATE_TESTS := \
   single:register_errors:141:sim \
   vrf:register_errors:241:sim \
   vrf:update_quarantine_full:237:sim \
+  single:update_visit_full:136:sim \
+  vrf:update_visit_full:238:sim \
   single:update_random:132:sim \
   vrf:update_random:232:sim \
   single:update_wide_add:133:verilator \

@@ -42,3 +42,43 @@ bind aks_rs_port aks_cov_rs_port u_cov_rs_port (
     .arb_valid_i(arb_valid),
     .id_avail_i (id_avail)
 );
+
+bind aks_rw_issue aks_cov_rw_issue u_cov_rw_issue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .state_i      (state_q),
+    .ctx_busy_i   (ctx_busy_i),
+    .ctx_range_i  (ctx_range_i),
+    .range_i      (start_range_o),
+    .marker_push_i(marker_push_o),
+    .marker_done_i(marker_done_i)
+);
+
+bind aks_rw_context aks_cov_rw_context u_cov_rw_context (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .state_i       (state_q),
+    .visit_count_i (visit_count_q),
+    .b_error_i     (b_error_i),
+    .report_valid_i(report_valid_i),
+    .report_i      (report_i)
+);
+
+bind aks_range_write aks_cov_range_write u_cov_range_write (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .ctx_busy_i   (ctx_busy),
+    .rsv_req_i    (rsv_req),
+    .q_rsv_ready_i(q_rsv_ready_i)
+);
+
+bind aks_ctrl_status aks_cov_ctrl_status u_cov_ctrl_status (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .write_go_i      (write_go),
+    .write_addr_i    (aw_addr_q),
+    .write_strb_i    (w_strb_q),
+    .cmd_push_ready_i(cmd_push_ready),
+    .bresp_i         (s_axil_bresp_o),
+    .st_push_ready_i (st_push_ready)
+);

@@ -430,6 +430,7 @@ module aks_tb;
   // --------------------------------------------------------------------------
   `include "aks_tb_tests.svh"
   `include "aks_test_update.svh"
+  `include "aks_test_cover.svh"
 
   // Tests not claimed by a process of their own go to the update tests
   initial begin

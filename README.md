@@ -115,7 +115,7 @@ make target that measured each.
 | Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 11 | `make test` (latency) |
 | Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 55 to 59 | `make test` (update_latency_40, update_latency_250, update_throughput) |
 | Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +82 / +78 ps | `make synth` |
-| Line / branch coverage of the RTL | 90% | 98.4% / 96.5% | `make coverage` |
+| Line / branch coverage of the RTL | 90% | 98.7% / 97.2% | `make coverage` |
 | Mutants killed, of 30 | 28, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 ## Known issues
