@@ -8,6 +8,8 @@
 module aks_cb_reissue
   import aks_lpm_pkg::*;
 #(
+    parameter  int unsigned SLOT_COUNT   = aks_lpm_pkg::SLOT_COUNT,
+    localparam int unsigned SLOT_W       = $clog2(SLOT_COUNT),
     localparam int unsigned BANK_W       = $clog2(BANK_COUNT),
     localparam int unsigned BANK_INDEX_W = SLOT_W - BANK_W
 ) (

@@ -9,7 +9,8 @@ module aks_cpl_buf
   import aks_lpm_pkg::*;
 #(
     parameter int unsigned STREAM_COUNT = 1,
-    parameter int unsigned VRF_COUNT    = 1
+    parameter int unsigned VRF_COUNT    = 1,
+    parameter int unsigned SLOT_COUNT   = aks_lpm_pkg::SLOT_COUNT
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -41,6 +42,7 @@ module aks_cpl_buf
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
+  localparam int unsigned SLOT_W = $clog2(SLOT_COUNT);
   localparam int unsigned BANK_W = $clog2(BANK_COUNT);
   localparam int unsigned BANK_DEPTH = SLOT_COUNT / BANK_COUNT;
   localparam int unsigned BANK_INDEX_W = SLOT_W - BANK_W;
@@ -136,7 +138,9 @@ module aks_cpl_buf
   // --------------------------------------------------------------------------
   // Group re-issue
   // --------------------------------------------------------------------------
-  aks_cb_reissue u_reissue (
+  aks_cb_reissue #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_reissue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .dest_we_i   (alloc_valid_i),

@@ -8,28 +8,30 @@
 module aks_epoch_tracker
   import aks_lpm_pkg::*;
 #(
-    parameter int unsigned STREAM_COUNT = 1,
-    parameter int unsigned DEPTH        = 64
+    parameter int unsigned STREAM_COUNT     = 1,
+    parameter int unsigned DEPTH            = 64,
+    parameter int unsigned EPOCH_W          = EPOCH_SEQ_W,
+    parameter int unsigned SLOTS_PER_STREAM = SLOT_COUNT
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
     // Reservation, release and push from the range-write engine
-    input  logic                                      rsv_valid_i,
-    output logic                                      rsv_ready_o,
-    input  logic                                      rsv_release_i,
-    input  logic                                      push_valid_i,
-    input  logic                                      push_marker_i,
-    input  logic [      GROUP_W-1:0]                  push_group_i,
-    output logic                                      marker_done_o,
+    input  logic                                  rsv_valid_i,
+    output logic                                  rsv_ready_o,
+    input  logic                                  rsv_release_i,
+    input  logic                                  push_valid_i,
+    input  logic                                  push_marker_i,
+    input  logic [      GROUP_W-1:0]              push_group_i,
+    output logic                                  marker_done_o,
     // Sequence numbers of the streams
-    input  logic [ STREAM_COUNT-1:0][EPOCH_SEQ_W-1:0] alloc_seq_i,
-    input  logic [ STREAM_COUNT-1:0][EPOCH_SEQ_W-1:0] retire_seq_i,
+    input  logic [ STREAM_COUNT-1:0][EPOCH_W-1:0] alloc_seq_i,
+    input  logic [ STREAM_COUNT-1:0][EPOCH_W-1:0] retire_seq_i,
     // Return to the allocator
-    output logic                                      free_valid_o,
-    output logic [      GROUP_W-1:0]                  free_group_o,
-    input  logic                                      free_ready_i,
+    output logic                                  free_valid_o,
+    output logic [      GROUP_W-1:0]              free_group_o,
+    input  logic                                  free_ready_i,
     // Status
-    output logic [GROUP_COUNT_W-1:0]                  quarantined_o
+    output logic [GROUP_COUNT_W-1:0]              quarantined_o
 );
 
   // --------------------------------------------------------------------------
@@ -39,12 +41,12 @@ module aks_epoch_tracker
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   // A stream passes an entry once retirement is at most half the sequence
-  // space past the stored value. Retirement is never more than SLOT_COUNT
+  // space past the stored value. Retirement is never more than SLOTS_PER_STREAM
   // behind an entry, nor more than about two steps per entry ahead of it.
-  localparam int unsigned SEQ_HALF = 2 ** (EPOCH_SEQ_W - 1);
+  localparam int unsigned SEQ_HALF = 2 ** (EPOCH_W - 1);
   localparam int unsigned AHEAD_LIMIT = 2 * DEPTH + 8;
 
-  typedef logic [EPOCH_SEQ_W-1:0] seq_t;
+  typedef logic [EPOCH_W-1:0] seq_t;
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -87,8 +89,6 @@ module aks_epoch_tracker
   logic                                         rsv_take;
   logic                                         push_group;
   logic                                         free_take;
-  logic                                         head_passed;
-  logic                                         head_marker;
   logic                                         pop;
 
   // --------------------------------------------------------------------------
@@ -203,6 +203,9 @@ module aks_epoch_tracker
   // --------------------------------------------------------------------------
   // Head return
   // --------------------------------------------------------------------------
+  logic head_passed;
+  logic head_marker;
+
   always_comb begin
     head_passed = (filled_q != '0);
     for (int s = 0; s < STREAM_COUNT; s++) begin
@@ -271,20 +274,22 @@ module aks_epoch_tracker
     // value at most one slot ring plus the step lag after it
     `AKS_ASSERT(seq_in_order_a,
                 push_valid_i && pushed_q && (passed_q[s] < filled_q) |->
-                seq_t'(alloc_seq_i[s] - last_push_seq_q[s]) <= seq_t'(SLOT_COUNT + AHEAD_LIMIT))
+                seq_t'(alloc_seq_i[s] - last_push_seq_q[s]) <= seq_t'(SLOTS_PER_STREAM + AHEAD_LIMIT))
     // The modular compare is exact only inside these bounds
     `AKS_ASSERT(compare_in_range_a,
                 loaded_q[s] |->
                 (seq_t'(retire_q[s] - loaded_seq_q[s]) <= seq_t'(AHEAD_LIMIT)) ||
-                (seq_t'(loaded_seq_q[s] - retire_q[s]) <= seq_t'(SLOT_COUNT)))
+                (seq_t'(loaded_seq_q[s] - retire_q[s]) <= seq_t'(SLOTS_PER_STREAM)))
     `AKS_ASSERT(pointer_behind_tail_a, passed_q[s] <= filled_q)
     `AKS_ASSERT(pointer_matches_count_a,
                 stream_ptr_q[s] == ptr_t'(head_ptr_q + ptr_t'(passed_q[s])))
   end
 
   `AKS_ASSERT_STATIC(depth_power_of_two_a, DEPTH == 2 ** PTR_W)
-  `AKS_ASSERT_STATIC(storage_in_flops_a, DEPTH * (1 + GROUP_W + STREAM_COUNT * EPOCH_SEQ_W) <= 4096)
-  `AKS_ASSERT_STATIC(ahead_limit_a, AHEAD_LIMIT + SLOT_COUNT < 2 ** EPOCH_SEQ_W)
+  `AKS_ASSERT_STATIC(storage_in_flops_a, DEPTH * (1 + GROUP_W + STREAM_COUNT * EPOCH_W) <= 4096)
+  // The compare reads a distance below SEQ_HALF as passed, so both bounds
+  // must fit in half the sequence space
+  `AKS_ASSERT_STATIC(ahead_limit_a, AHEAD_LIMIT < SEQ_HALF && SLOTS_PER_STREAM <= SEQ_HALF)
 
   // Counts
   `AKS_ASSERT(entries_fit_a, filled_q + reserved_q <= count_t'(DEPTH))

@@ -8,7 +8,9 @@
 module aks_group_alloc
   import aks_lpm_pkg::*;
 #(
-    parameter int unsigned GROUP_COUNT = GROUP_MAX
+    parameter int unsigned GROUP_COUNT = GROUP_MAX,
+    parameter int unsigned WORD_W      = 256,
+    parameter int unsigned WORD_COUNT  = GROUP_MAX / WORD_W
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -35,8 +37,6 @@ module aks_group_alloc
   // --------------------------------------------------------------------------
   // Bitmap geometry
   // --------------------------------------------------------------------------
-  localparam int unsigned WORD_W = 256;
-  localparam int unsigned WORD_COUNT = GROUP_MAX / WORD_W;
   localparam int unsigned WORD_IDX_W = $clog2(WORD_COUNT);
   localparam int unsigned BIT_IDX_W = $clog2(WORD_W);
   localparam int unsigned FULL_WORDS = GROUP_COUNT >> BIT_IDX_W;
@@ -91,7 +91,7 @@ module aks_group_alloc
   // --------------------------------------------------------------------------
   // Summary find-first, registered
   // --------------------------------------------------------------------------
-  logic [    WORD_W-1:0] summary_q;
+  logic [WORD_COUNT-1:0] summary_q;
   logic                  summary_any;
   logic [WORD_IDX_W-1:0] summary_first;
   logic                  first_valid_q;
@@ -163,11 +163,11 @@ module aks_group_alloc
     issue_op = '0;
     unique case (issue_idx)
       2'(REQ_RW_FREE): begin
-        issue_op.word    = rw_free_group_i[GROUP_W-1-:WORD_IDX_W];
+        issue_op.word    = rw_free_group_i[BIT_IDX_W+:WORD_IDX_W];
         issue_op.bit_idx = rw_free_group_i[BIT_IDX_W-1:0];
       end
       2'(REQ_EP_FREE): begin
-        issue_op.word    = ep_free_group_i[GROUP_W-1-:WORD_IDX_W];
+        issue_op.word    = ep_free_group_i[BIT_IDX_W+:WORD_IDX_W];
         issue_op.bit_idx = ep_free_group_i[BIT_IDX_W-1:0];
       end
       default: begin
@@ -298,7 +298,7 @@ module aks_group_alloc
       pf_group_q <= '0;
     end else if (pf_load) begin
       pf_valid_q <= 1'b1;
-      pf_group_q <= {p2_op_q.word, p2_op_q.bit_idx};
+      pf_group_q <= GROUP_W'({p2_op_q.word, p2_op_q.bit_idx});
     end else if (take_i) begin
       pf_valid_q <= 1'b0;
     end
@@ -341,7 +341,7 @@ module aks_group_alloc
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  `AKS_ASSERT_STATIC(group_count_range_a, GROUP_COUNT >= 1 && GROUP_COUNT <= GROUP_MAX)
+  `AKS_ASSERT_STATIC(group_count_range_a, GROUP_COUNT >= 1 && GROUP_COUNT <= WORD_COUNT * WORD_W)
   `AKS_ASSERT(take_when_avail_a, take_i |-> avail_o)
   `AKS_ASSERT(group_in_range_a, avail_o |-> 32'(group_o) < GROUP_COUNT)
   `AKS_ASSERT_NEVER(prefetch_overwrite_a, pf_load && pf_valid_q)

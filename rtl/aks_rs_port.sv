@@ -8,6 +8,7 @@
 module aks_rs_port
   import aks_lpm_pkg::*;
 #(
+    parameter int unsigned ID_COUNT     = 1 << AXI_ID_W,
     parameter int unsigned FIRST_DEPTH  = 8,
     parameter int unsigned GROUP_DEPTH  = 4,
     parameter int unsigned UPDATE_DEPTH = 4
@@ -48,7 +49,6 @@ module aks_rs_port
     input  logic                       up_rsp_ready_i
 );
 
-  localparam int unsigned ID_COUNT = 1 << AXI_ID_W;
   localparam int unsigned LABEL_W = (SLOT_W > UTAG_W) ? SLOT_W : UTAG_W;
   localparam int unsigned QUEUE_COUNT = 3;
   localparam int unsigned QUEUE_FIRST = 0;
@@ -347,6 +347,7 @@ module aks_rs_port
   // Assertions
   // --------------------------------------------------------------------------
   `AKS_ASSERT_STATIC(label_fits_a, LABEL_W == SLOT_W && LABEL_W == UTAG_W)
+  `AKS_ASSERT_STATIC(id_count_fits_a, ID_COUNT <= (1 << AXI_ID_W))
   `AKS_ASSERT(first_push_room_a, fl_push_i |-> fl_ready_o)
   `AKS_ASSERT(first_ready_room_a, fl_ready_o == (32'(first_level) < FIRST_DEPTH))
   `AKS_ASSERT(group_ready_room_a, grp_ready_o == (32'(group_level) < GROUP_DEPTH))

@@ -1,0 +1,576 @@
+// ============================================================================
+// aks_fv_read_id.sv
+// Read ID lifetime proof of the scheduler port
+// ============================================================================
+
+module aks_fv_read_id
+  import aks_lpm_pkg::*;
+#(
+    parameter  int unsigned ID_COUNT    = 4,
+    parameter  int unsigned QUEUE_DEPTH = 2,
+    parameter  int unsigned WAIT_LIMIT  = 3,
+    localparam int unsigned ID_W        = $clog2(ID_COUNT),
+    localparam int unsigned NAME_W      = 2
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // Requests: lane and a short name that the slot or tag carries
+    input  logic                fl_push_i,
+    input  logic [  LANE_W-1:0] fl_lane_i,
+    input  logic [  NAME_W-1:0] fl_name_i,
+    input  logic                grp_valid_i,
+    input  logic [  LANE_W-1:0] grp_lane_i,
+    input  logic [  NAME_W-1:0] grp_name_i,
+    input  logic                upd_valid_i,
+    input  logic [  NAME_W-1:0] upd_name_i,
+    // Memory side
+    input  logic                ar_ready_i,
+    input  logic                r_valid_i,
+    input  logic [    ID_W-1:0] r_id_i,
+    input  logic                r_error_i,
+    // Response lanes
+    input  logic                lk_rsp_ready_i,
+    input  logic                up_rsp_ready_i,
+    // Legal stimulus for the testbench
+    output logic                fl_ready_o,
+    output logic                r_ready_o,
+    output logic [ID_COUNT-1:0] ar_pending_o
+);
+
+  localparam int unsigned KIND_W = 2;
+  localparam int unsigned EXPECT_DEPTH = 8;
+  localparam int unsigned EXPECT_PTR_W = $clog2(EXPECT_DEPTH);
+  localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 1);
+
+  typedef logic [ID_W-1:0] id_t;
+
+  // Beat address of a request: kind, lane and name in the low bits
+  function automatic logic [BEAT_W-1:0] beat_of(
+      input read_kind_e kind, input logic [LANE_W-1:0] lane, input logic [NAME_W-1:0] name);
+    return BEAT_W'({kind, lane, name});
+  endfunction
+
+  // Entry of a beat's lane: the beat's ID and the lane number
+  function automatic logic [ENTRY_W-1:0] entry_of(input id_t id, input int unsigned lane);
+    return ENTRY_W'({id, LANE_W'(lane)});
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Unit under proof
+  // --------------------------------------------------------------------------
+  // Every request names itself in its address, so the AR seen at the port
+  // tells the kind, lane and label that its response must carry.
+  lookup_req_t                fl_req;
+  lookup_req_t                grp_req;
+  update_req_t                upd_req;
+  logic                       grp_ready;
+  logic                       upd_ready;
+  logic                       ar_valid;
+  logic        [AXI_ID_W-1:0] ar_id;
+  logic        [  ADDR_W-1:0] ar_addr;
+  logic                       r_ready;
+  logic        [  DATA_W-1:0] r_data;
+  logic                       lk_rsp_valid;
+  lookup_rsp_t                lk_rsp;
+  logic                       up_rsp_valid;
+  update_rsp_t                up_rsp;
+
+  assign fl_req.beat  = beat_of(READ_FIRST, fl_lane_i, fl_name_i);
+  assign fl_req.lane  = fl_lane_i;
+  assign fl_req.slot  = SLOT_W'(fl_name_i);
+  assign grp_req.beat = beat_of(READ_GROUP, grp_lane_i, grp_name_i);
+  assign grp_req.lane = grp_lane_i;
+  assign grp_req.slot = SLOT_W'(grp_name_i);
+  assign upd_req.beat = beat_of(READ_UPDATE, '0, upd_name_i);
+  assign upd_req.utag = UTAG_W'(upd_name_i);
+
+  always_comb begin
+    for (int lane = 0; lane < LANE_COUNT; lane++) begin
+      r_data[lane*ENTRY_W+:ENTRY_W] = entry_of(r_id_i, lane);
+    end
+  end
+
+  aks_rs_port #(
+      .ID_COUNT    (ID_COUNT),
+      .FIRST_DEPTH (QUEUE_DEPTH),
+      .GROUP_DEPTH (QUEUE_DEPTH),
+      .UPDATE_DEPTH(QUEUE_DEPTH)
+  ) u_port (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .fl_push_i     (fl_push_i),
+      .fl_req_i      (fl_req),
+      .fl_ready_o    (fl_ready_o),
+      .grp_valid_i   (grp_valid_i),
+      .grp_req_i     (grp_req),
+      .grp_ready_o   (grp_ready),
+      .upd_valid_i   (upd_valid_i),
+      .upd_req_i     (upd_req),
+      .upd_ready_o   (upd_ready),
+      .ar_valid_o    (ar_valid),
+      .ar_ready_i    (ar_ready_i),
+      .ar_id_o       (ar_id),
+      .ar_addr_o     (ar_addr),
+      .r_valid_i     (r_valid_i),
+      .r_ready_o     (r_ready),
+      .r_id_i        (AXI_ID_W'(r_id_i)),
+      .r_data_i      (r_data),
+      .r_resp_i      (r_error_i ? AXI_RESP_SLVERR : AXI_RESP_OKAY),
+      .r_last_i      (1'b1),
+      .lk_rsp_valid_o(lk_rsp_valid),
+      .lk_rsp_o      (lk_rsp),
+      .lk_rsp_ready_i(lk_rsp_ready_i),
+      .up_rsp_valid_o(up_rsp_valid),
+      .up_rsp_o      (up_rsp),
+      .up_rsp_ready_i(up_rsp_ready_i)
+  );
+
+  // --------------------------------------------------------------------------
+  // ID shadow
+  // --------------------------------------------------------------------------
+  // issued: in the AR register. pending: AR taken, no R yet. returned: R
+  // taken, ID table entry not yet read.
+  logic [ID_COUNT-1:0]             issued_q;
+  logic [ID_COUNT-1:0]             pending_q;
+  logic [ID_COUNT-1:0]             returned_q;
+  logic [ID_COUNT-1:0][KIND_W-1:0] kind_q;
+  logic [ID_COUNT-1:0][LANE_W-1:0] lane_q;
+  logic [ID_COUNT-1:0][NAME_W-1:0] name_q;
+  logic                            ar_taken;
+  id_t                             ar_slot;
+  logic [  BEAT_W-1:0]             ar_beat;
+  logic                            r_taken;
+  logic                            issue;
+  id_t                             issue_id;
+  logic                            labelled;
+  id_t                             labelled_id;
+  logic                            ar_correct;
+  logic                            issue_correct;
+
+  assign ar_taken = ar_valid && ar_ready_i;
+  assign ar_slot = id_t'(ar_id);
+  assign ar_beat = ar_addr[ADDR_W-1:5];
+  assign r_taken = r_valid_i && r_ready;
+  assign ar_pending_o = pending_q;
+  assign r_ready_o = r_ready;
+
+  // The port's issue and free strobes mark the ends of the lifetime
+  assign issue = u_port.issue;
+  assign issue_id = id_t'(u_port.issue_id);
+  assign labelled = u_port.free;
+  assign labelled_id = id_t'(u_port.free_id);
+
+  assign ar_correct = (ar_id == AXI_ID_W'(ar_slot)) && issued_q[ar_slot] && (ar_addr[4:0] == '0);
+  assign issue_correct = (u_port.issue_id == AXI_ID_W'(issue_id)) &&
+      !issued_q[issue_id] && !pending_q[issue_id] && !returned_q[issue_id];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q   <= '0;
+      pending_q  <= '0;
+      returned_q <= '0;
+      kind_q     <= '0;
+      lane_q     <= '0;
+      name_q     <= '0;
+    end else begin
+      if (issue) begin
+        issued_q[issue_id] <= 1'b1;
+      end
+      if (ar_taken) begin
+        issued_q[ar_slot] <= 1'b0;
+        pending_q[ar_slot] <= 1'b1;
+        {kind_q[ar_slot], lane_q[ar_slot], name_q[ar_slot]} <= ar_beat[KIND_W+LANE_W+NAME_W-1:0];
+      end
+      if (r_taken) begin
+        pending_q[r_id_i]  <= 1'b0;
+        returned_q[r_id_i] <= 1'b1;
+      end
+      if (labelled) begin
+        returned_q[labelled_id] <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Expected responses in R order
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [KIND_W-1:0] kind;
+    logic [LANE_W-1:0] lane;
+    logic [NAME_W-1:0] name;
+    logic              error;
+    id_t               id;
+  } expect_t;
+
+  expect_t [EXPECT_DEPTH-1:0] expect_q;
+  logic    [EXPECT_PTR_W-1:0] expect_wr_q;
+  logic    [EXPECT_PTR_W-1:0] expect_rd_q;
+  logic    [EXPECT_PTR_W-1:0] expect_count;
+  expect_t                    head;
+  logic                       lk_taken;
+  logic                       up_taken;
+  logic                       delivered;
+  logic                       delivery_correct;
+  logic                       head_ready;
+  logic    [      WAIT_W-1:0] wait_q;
+
+  assign expect_count = expect_wr_q - expect_rd_q;
+  assign head = expect_q[expect_rd_q];
+  assign lk_taken = lk_rsp_valid && lk_rsp_ready_i;
+  assign up_taken = up_rsp_valid && up_rsp_ready_i;
+  assign delivered = lk_taken || up_taken;
+  assign head_ready = (read_kind_e'(head.kind) == READ_UPDATE) ? up_rsp_ready_i : lk_rsp_ready_i;
+
+  // Lookup beats go to the lookup lane with their slot, kind and entry,
+  // update beats to the update lane with their tag and every entry. Only the
+  // low bits of names and entries are compared, because the port treats
+  // every bit alike and wider values only slow the proof.
+  always_comb begin
+    logic [ENTRY_W-1:0] lookup_entry;
+    logic               update_data_correct;
+    lookup_entry = lk_rsp.entry;
+    update_data_correct = 1'b1;
+    for (int lane = 0; lane < LANE_COUNT; lane++) begin
+      if (up_rsp.data[lane*ENTRY_W+:ID_W+LANE_W] != {head.id, LANE_W'(lane)}) begin
+        update_data_correct = 1'b0;
+      end
+    end
+    delivery_correct = (expect_count != '0) && !(lk_taken && up_taken);
+    if (lk_taken) begin
+      delivery_correct = delivery_correct && (read_kind_e'(head.kind) != READ_UPDATE) &&
+          (lk_rsp.group == (read_kind_e'(head.kind) == READ_GROUP)) &&
+          (lk_rsp.slot[NAME_W-1:0] == head.name) && (lk_rsp.error == head.error) &&
+          (lookup_entry[ID_W+LANE_W-1:0] == {head.id, head.lane});
+    end
+    if (up_taken) begin
+      delivery_correct = delivery_correct && (read_kind_e'(head.kind) == READ_UPDATE) &&
+          (up_rsp.utag[NAME_W-1:0] == head.name) && (up_rsp.error == head.error) &&
+          update_data_correct;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q    <= '0;
+      expect_wr_q <= '0;
+      expect_rd_q <= '0;
+      wait_q      <= '0;
+    end else begin
+      if (r_taken) begin
+        expect_q[expect_wr_q] <= '{
+            kind: kind_q[r_id_i],
+            lane: lane_q[r_id_i],
+            name: name_q[r_id_i],
+            error: r_error_i,
+            id: r_id_i
+        };
+        expect_wr_q <= expect_wr_q + 1'b1;
+      end
+      if (delivered) begin
+        expect_rd_q <= expect_rd_q + 1'b1;
+      end
+      if ((expect_count != '0) && head_ready && !delivered) begin
+        if (wait_q != WAIT_W'(WAIT_LIMIT)) begin
+          wait_q <= wait_q + 1'b1;
+        end
+      end else begin
+        wait_q <= '0;
+      end
+    end
+  end
+
+
+  // --------------------------------------------------------------------------
+  // Strengthening invariants
+  // --------------------------------------------------------------------------
+  // These tie the shadow to the port's queues, slices, ID table and pool, so
+  // that the properties below close by induction.
+  localparam int unsigned INVARIANT_COUNT = 8;
+  localparam int unsigned AR_W = AXI_ID_W + BEAT_W;
+  localparam int unsigned R_W = AXI_ID_W + 2 + DATA_W;
+
+  // Request of a queue entry is named for its own queue
+  function automatic logic lookup_req_ok(input lookup_req_t req, input read_kind_e kind);
+    return (req.beat[KIND_W+LANE_W+NAME_W-1:0] == {kind, req.lane, req.slot[NAME_W-1:0]});
+  endfunction
+
+  function automatic logic update_req_ok(input update_req_t req);
+    return (req.beat[KIND_W+LANE_W+NAME_W-1:0] == {READ_UPDATE, LANE_W'(0), req.utag[NAME_W-1:0]});
+  endfunction
+
+  // ID table entry matches kind, lane and name
+  function automatic logic table_ok(input id_t id, input logic [KIND_W-1:0] kind,
+                                    input logic [LANE_W-1:0] lane, input logic [NAME_W-1:0] name);
+    return (u_port.id_kind_q[id] == read_kind_e'(kind)) && (u_port.id_lane_q[id] == lane) &&
+        (u_port.id_label_q[id][NAME_W-1:0] == name) && (kind != 2'd3) &&
+        ((read_kind_e'(kind) != READ_UPDATE) || (lane == '0));
+  endfunction
+
+  // Beat data of an ID, in the bits that are compared
+  function automatic logic data_ok(input logic [DATA_W-1:0] data, input id_t id);
+    logic ok;
+    ok = 1'b1;
+    for (int lane = 0; lane < LANE_COUNT; lane++) begin
+      ok &= (data[lane*ENTRY_W+:ID_W+LANE_W] == {id, LANE_W'(lane)});
+    end
+    return ok;
+  endfunction
+
+  // Queue pointers agree with the level
+  function automatic logic pointers_ok(input int unsigned level, input int unsigned rd_ptr,
+                                       input int unsigned wr_ptr);
+    return (level <= QUEUE_DEPTH) && ((rd_ptr + level) % QUEUE_DEPTH == wr_ptr);
+  endfunction
+
+  logic [INVARIANT_COUNT-1:0] invariant;
+
+  always_comb begin
+    logic    [    AXI_ID_W-1:0] slice_id;
+    logic    [      BEAT_W-1:0] slice_beat;
+    logic    [    AXI_ID_W-1:0] beat_id;
+    logic    [             1:0] beat_resp;
+    logic    [      DATA_W-1:0] beat_data;
+    logic    [EXPECT_PTR_W-1:0] position;
+    expect_t                    entry;
+    logic                       slice_ok;
+    logic                       data_match;
+
+    invariant = '1;
+
+    // Queues: pointers agree with the level and held entries are well formed
+    for (int index = 0; index < QUEUE_DEPTH; index++) begin
+      if (index < 32'(u_port.u_first_queue.level_q)) begin
+        invariant[0] &= lookup_req_ok(
+            u_port.u_first_queue.storage_q[(32'(u_port.u_first_queue.rd_ptr_q)+index)%QUEUE_DEPTH],
+            READ_FIRST
+        );
+      end
+      if (index < 32'(u_port.u_group_queue.level_q)) begin
+        invariant[0] &= lookup_req_ok(
+            u_port.u_group_queue.storage_q[(32'(u_port.u_group_queue.rd_ptr_q)+index)%QUEUE_DEPTH],
+            READ_GROUP
+        );
+      end
+      if (index < 32'(u_port.u_update_queue.level_q)) begin
+        invariant[0] &= update_req_ok(u_port.u_update_queue.storage_q[
+                                      (32'(u_port.u_update_queue.rd_ptr_q)+index)%QUEUE_DEPTH]);
+      end
+    end
+    invariant[0] &= pointers_ok(
+        32'(u_port.u_first_queue.level_q),
+        32'(u_port.u_first_queue.rd_ptr_q),
+        32'(u_port.u_first_queue.wr_ptr_q)
+    );
+    invariant[0] &= pointers_ok(
+        32'(u_port.u_group_queue.level_q),
+        32'(u_port.u_group_queue.rd_ptr_q),
+        32'(u_port.u_group_queue.wr_ptr_q)
+    );
+    invariant[0] &= pointers_ok(
+        32'(u_port.u_update_queue.level_q),
+        32'(u_port.u_update_queue.rd_ptr_q),
+        32'(u_port.u_update_queue.wr_ptr_q)
+    );
+
+    // Every ID is exactly one of free, prefetched, issued, pending or returned
+    for (int id = 0; id < ID_COUNT; id++) begin
+      invariant[1] &= (32'(u_port.u_id_pool.free_q[id]) +
+          32'(u_port.u_id_pool.next_valid_q && (u_port.u_id_pool.next_id_q == id_t'(id))) +
+          32'(issued_q[id]) + 32'(pending_q[id]) + 32'(returned_q[id])) == 32'd1;
+    end
+
+    // AR slice holds exactly the issued IDs, with their table entries
+    invariant[2] &= !u_port.u_ar_slice.skid_valid_q || u_port.u_ar_slice.main_valid_q;
+    invariant[2] &= !u_port.u_ar_slice.ready_q || !u_port.u_ar_slice.skid_valid_q;
+    for (int id = 0; id < ID_COUNT; id++) begin
+      invariant[2] &= issued_q[id] ==
+          ((u_port.u_ar_slice.main_valid_q && (u_port.u_ar_slice.main_q[AR_W-1:BEAT_W] == AXI_ID_W'(id))) ||
+           (u_port.u_ar_slice.skid_valid_q && (u_port.u_ar_slice.skid_q[AR_W-1:BEAT_W] == AXI_ID_W'(id))));
+    end
+    if (u_port.u_ar_slice.main_valid_q) begin
+      {slice_id, slice_beat} = u_port.u_ar_slice.main_q;
+      slice_ok = table_ok(
+        id_t'(slice_id),
+        slice_beat[NAME_W+LANE_W+:KIND_W],
+        slice_beat[NAME_W+:LANE_W],
+        slice_beat[NAME_W-1:0]
+      );
+      invariant[2] &= (slice_id == AXI_ID_W'(id_t'(slice_id))) && slice_ok;
+    end
+    if (u_port.u_ar_slice.skid_valid_q) begin
+      {slice_id, slice_beat} = u_port.u_ar_slice.skid_q;
+      slice_ok = table_ok(
+        id_t'(slice_id),
+        slice_beat[NAME_W+LANE_W+:KIND_W],
+        slice_beat[NAME_W+:LANE_W],
+        slice_beat[NAME_W-1:0]
+      );
+      invariant[2] &= (slice_id == AXI_ID_W'(id_t'(slice_id))) && slice_ok &&
+          (slice_id != u_port.u_ar_slice.main_q[AR_W-1:BEAT_W]);
+    end
+
+    // Pending and returned IDs keep the table entry their AR was seen with
+    for (int id = 0; id < ID_COUNT; id++) begin
+      if (pending_q[id] || returned_q[id]) begin
+        invariant[3] &= table_ok(id_t'(id), kind_q[id], lane_q[id], name_q[id]);
+      end
+    end
+
+    // R slice holds exactly the returned IDs
+    invariant[4] &= !u_port.u_r_slice.skid_valid_q || u_port.u_r_slice.main_valid_q;
+    invariant[4] &= !u_port.u_r_slice.ready_q || !u_port.u_r_slice.skid_valid_q;
+    invariant[4] &= !u_port.u_r_slice.skid_valid_q ||
+        (u_port.u_r_slice.main_q[R_W-1-:AXI_ID_W] != u_port.u_r_slice.skid_q[R_W-1-:AXI_ID_W]);
+    for (int id = 0; id < ID_COUNT; id++) begin
+      invariant[4] &= returned_q[id] ==
+          ((u_port.u_r_slice.main_valid_q && (u_port.u_r_slice.main_q[R_W-1-:AXI_ID_W] == AXI_ID_W'(id))) ||
+           (u_port.u_r_slice.skid_valid_q && (u_port.u_r_slice.skid_q[R_W-1-:AXI_ID_W] == AXI_ID_W'(id))));
+    end
+
+    // Expected responses line up with the response, table read and R slice
+    // stages, oldest first
+    invariant[5] &= (expect_count == EXPECT_PTR_W'(32'(u_port.rsp_valid_q) + 32'(u_port.meta_valid_q) +
+        32'(u_port.u_r_slice.main_valid_q) + 32'(u_port.u_r_slice.skid_valid_q)));
+    position = expect_rd_q;
+    if (u_port.rsp_valid_q) begin
+      entry = expect_q[position];
+      invariant[5] &= (u_port.rsp_update_q == (read_kind_e'(entry.kind) == READ_UPDATE)) &&
+          (u_port.rsp_group_q == (read_kind_e'(entry.kind) == READ_GROUP)) &&
+          (read_kind_e'(entry.kind) != read_kind_e'(2'd3)) &&
+          (u_port.rsp_label_q[NAME_W-1:0] == entry.name) && (u_port.rsp_error_q == entry.error);
+      if (read_kind_e'(entry.kind) == READ_UPDATE) begin
+        invariant[5] &= data_ok(u_port.rsp_data_q, entry.id);
+      end else begin
+        invariant[5] &= (u_port.rsp_entry_q[ID_W+LANE_W-1:0] == {entry.id, entry.lane});
+      end
+      position = position + 1'b1;
+    end
+    if (u_port.meta_valid_q) begin
+      entry = expect_q[position];
+      data_match = data_ok(u_port.meta_data_q, entry.id);
+      invariant[6] &= (u_port.meta_kind_q == read_kind_e'(entry.kind)) &&
+          (u_port.meta_lane_q == entry.lane) && (u_port.meta_label_q[NAME_W-1:0] == entry.name) &&
+          (u_port.meta_error_q == entry.error) && data_match &&
+          (read_kind_e'(entry.kind) != read_kind_e'(2'd3)) &&
+          ((read_kind_e'(entry.kind) != READ_UPDATE) || (entry.lane == '0));
+      position = position + 1'b1;
+    end
+    if (u_port.u_r_slice.main_valid_q) begin
+      entry = expect_q[position];
+      {beat_id, beat_resp, beat_data} = u_port.u_r_slice.main_q;
+      data_match = data_ok(beat_data, entry.id);
+      invariant[6] &= (beat_id == AXI_ID_W'(entry.id)) && (beat_resp == {entry.error, 1'b0}) &&
+          data_match && (entry.kind == kind_q[entry.id]) && (entry.lane == lane_q[entry.id]) &&
+          (entry.name == name_q[entry.id]);
+      position = position + 1'b1;
+    end
+    if (u_port.u_r_slice.skid_valid_q) begin
+      entry = expect_q[position];
+      {beat_id, beat_resp, beat_data} = u_port.u_r_slice.skid_q;
+      data_match = data_ok(beat_data, entry.id);
+      invariant[6] &= (beat_id == AXI_ID_W'(entry.id)) && (beat_resp == {entry.error, 1'b0}) &&
+          data_match && (entry.kind == kind_q[entry.id]) && (entry.lane == lane_q[entry.id]) &&
+          (entry.name == name_q[entry.id]);
+    end
+
+    // Shadow kinds are real, update reads use lane 0, and the oldest
+    // returned beat is at most two stages from its lane
+    for (int id = 0; id < ID_COUNT; id++) begin
+      invariant[7] &= (read_kind_e'(kind_q[id]) != read_kind_e'(2'd3)) &&
+          ((read_kind_e'(kind_q[id]) != READ_UPDATE) || (lane_q[id] == '0));
+    end
+    invariant[7] &= (expect_count != '0) || (wait_q == '0);
+    invariant[7] &= (32'(wait_q) + (u_port.rsp_valid_q ? 0 : u_port.meta_valid_q ? 1 : 2)) <= 2;
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+  // Cover state: an issue takes the ID that a beat freed two cycles earlier,
+  // the soonest the pool can offer it, while every other ID is in use
+  logic [1:0] freed_q;
+  id_t  [1:0] freed_id_q;
+  logic       reissue_at_once;
+  logic       r_legal;
+  logic       wait_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q    <= '0;
+      freed_id_q <= '0;
+    end else begin
+      freed_q    <= {freed_q[0], labelled};
+      freed_id_q <= {freed_id_q[0], labelled_id};
+    end
+  end
+
+  assign reissue_at_once = issue && freed_q[1] && (issue_id == freed_id_q[1]) &&
+      ((issued_q | pending_q | returned_q) == ~(ID_COUNT'(1) << freed_id_q[1]));
+  assign r_legal = !r_valid_i || pending_q[r_id_i];
+  assign wait_held = (wait_q != WAIT_W'(WAIT_LIMIT));
+
+`ifdef FORMAL
+  logic initial_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    initial_q <= 1'b0;
+  end
+
+  reset_first_m :
+  assume property (@(posedge clk_i) !initial_q || !rst_ni);
+  push_room_m :
+  assume property (@(posedge clk_i) !rst_ni || !fl_push_i || fl_ready_o);
+  r_legal_m :
+  assume property (@(posedge clk_i) !rst_ni || r_legal);
+
+  issue_f :
+  assert property (@(posedge clk_i) !rst_ni || !issue || issue_correct);
+  ar_f :
+  assert property (@(posedge clk_i) !rst_ni || !ar_taken || ar_correct);
+  delivery_f :
+  assert property (@(posedge clk_i) !rst_ni || !delivered || delivery_correct);
+  progress_f :
+  assert property (@(posedge clk_i) !rst_ni || wait_held);
+  invariant_f :
+  assert property (@(posedge clk_i) !rst_ni || (invariant == '1));
+
+  reissue_c :
+  cover property (@(posedge clk_i) rst_ni && reissue_at_once);
+`else
+  // Environment: push only with room, return R only for a pending AR
+  push_room_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) fl_push_i |-> fl_ready_o)
+  else $error("%m: first-level push without room");
+
+  r_legal_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> pending_q[r_id_i])
+  else $error("%m: R beat for ID %0d, which has no AR pending", r_id_i);
+
+  // An ID is issued only while not in use, up to the read of its table entry
+  issue_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> issue_correct)
+  else $error("%m: ID %0d issued while still in use", issue_id);
+
+  ar_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_taken |-> ar_correct)
+  else $error("%m: AR with ID %0d that was not issued", ar_slot);
+
+  // Every R beat is delivered once, in order, on the lane of its kind and
+  // with the label of its AR
+  delivery_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) delivered |-> delivery_correct)
+  else $error("%m: response does not match the AR of ID %0d", head.id);
+
+  progress_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_held)
+  else $error("%m: a returned beat waited %0d cycles on a ready lane", WAIT_LIMIT);
+
+  invariant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) invariant == '1)
+  else $error("%m: strengthening invariant failed (%b)", invariant);
+
+  reissue_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reissue_at_once);
+`endif
+
+endmodule

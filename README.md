@@ -83,7 +83,7 @@ cannot run:
 | `make test`     | The unit testbenches of the completion buffer and the range-write engine, and every top-level test of both builds in the simulator and in Verilator, with assertions on; one line per test and a final line `N passed, N failed` |
 | `make elab`     | The synthesis tool's check for latches, combinational loops and undriven or multiply driven nets |
 | `make coverage` | Line and branch coverage in Verilator over a set of tests, against 90%, with the test plan's cover points; exclusions and their reasons are in dv/coverage_waivers |
-| `make formal`   | SymbiYosys proofs of the FIFO, register slice, ID pool, arbiter and quarantine order (dv/formal/README.rst), and the same properties as assertions in the simulator |
+| `make formal`   | SymbiYosys proofs of the FIFO, register slice, ID pool, arbiter, quarantine order and retirement, group ownership and counts, and range exclusivity (dv/formal/README.rst), and the same properties as assertions in the simulator |
 | `make mutants`  | The 30 mutants of dv/mutants/mutants.csv, each on a copy of the RTL against its test (dv/mutants/README.rst) |
 
 A failing test that is on the known-issues list
