@@ -310,14 +310,21 @@ reservation return, and any lost-group event.
 4.3 Datapath
 ------------
 
-A round-robin arbiter among the contexts takes one beat operation per cycle.
+A round-robin arbiter among the contexts takes one beat operation per cycle
+into the beat stage, a register that holds the granted operation and its
+context number. The context counts the operation as issued from the cycle
+of its grant, so an operation in the beat stage always completes, even
+after its context has seen an error. From the beat stage a read passes a
+register slice into the read scheduler's update queue, and its beat, port,
+kind and lanes are written into a read table indexed by the read tag. Blind writes (fill,
+pointer and collapse) go from the beat stage straight into the write queue.
+A blind write yields the port to the modify stage in a cycle when both would
+push, and the arbiter grants nothing while the beat stage is held.
+
 Every operation needs room in the write queue of its beat's port (eight
-entries), and an update read reserves its place there when it issues, so
-the modify stage never waits for the queue. Reads pass a register slice into
-the read scheduler's update queue, and their beat, port, kind and lanes are
-written into a read table indexed by the read tag. Blind writes (fill,
-pointer and collapse) go straight into the write queue, and they yield the
-port to the modify stage in a cycle when both would push.
+entries). The room check counts the operation held in the beat stage, and an
+update read reserves its place when it leaves the beat stage, so the modify
+stage never waits for the queue.
 
 The modify stage (aks_rw_modify) takes one update response per cycle,
 round-robin over the four response lanes, and registers it. It applies the
@@ -357,16 +364,17 @@ its pointer write. Its target is the latency of the read of e, plus the
 largest latency among the 32 fill writes, plus the latency of the pointer
 write, plus 64 cycles. The budget beyond those latencies is given below.
 
-==================================  =======
-Step                                Cycles
-==================================  =======
-Command issue                       3
-Read of e, beyond its latency       6
-Allocation                          1
-32 fill beats, one per cycle        32
-Pointer write, beyond its latency   3
-Total                               45
-==================================  =======
+===================================================  =======
+Step                                                 Cycles
+===================================================  =======
+Command issue                                        3
+Read of e, beyond its latency                        6
+Allocation                                           1
+32 fill beats, one per cycle                         32
+Pointer write, beyond its latency                    3
+Beat stage, on the read of e, fills and pointer      3
+Total                                                48
+===================================================  =======
 
 5 Groups and Epochs
 ===================
@@ -489,7 +497,11 @@ The clock period is 3.125 ns. At the slow corner a 32-bit add stage takes
 1.1 ns, so a stage holds at most two such operations. Every top-level port
 is driven from or captured into a register. The done vector, the ID tables,
 the summary find-first and the range comparators are read through
-registered stages.
+registered stages. The beat operation that the range-write arbiter grants is
+registered before it fans out to the read table and the four write queues.
+A context's visit list stores, with each group, the group's share of the
+port interleave, folded when the list is written. The port of a group read
+therefore needs no fold between the list head and the arbiter.
 
 9 Reset
 =======

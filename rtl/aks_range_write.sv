@@ -188,6 +188,7 @@ module aks_range_write
   // Beat operations: one per cycle over the contexts
   // --------------------------------------------------------------------------
   logic      [   PORT_COUNT-1:0] port_room;
+  logic      [   PORT_COUNT-1:0] port_staged;
   logic                          upd_in_ready;
   logic                          mod_done;
   logic      [       PORT_W-1:0] mod_done_port;
@@ -198,14 +199,30 @@ module aks_range_write
   logic      [CONTEXT_COUNT-1:0] op_gnt;
   logic      [    CONTEXT_W-1:0] op_idx;
   rw_op_t                        op_sel;
+  logic                          stage_valid_q;
+  logic      [    CONTEXT_W-1:0] stage_ctx_q;
+  rw_op_t                        stage_op_q;
+  logic                          stage_yield;
+  logic                          stage_move;
+  logic                          stage_open;
   logic                          read_fire;
   logic                          write_fire;
 
-  // A blind write yields its port to the modify stage, which never waits
+  // The granted operation is registered before it reaches the read table and
+  // the write queues. A staged blind write yields its port to the modify
+  // stage, which never waits, and the arbiter holds while the stage is held.
+  assign stage_yield = mod_push && (mod_done_port == stage_op_q.port);
+  assign read_fire   = stage_valid_q && !stage_op_q.write && upd_in_ready;
+  assign write_fire  = stage_valid_q && stage_op_q.write && !stage_yield;
+  assign stage_move  = read_fire || write_fire;
+  assign stage_open  = !stage_valid_q || stage_move;
+
+  for (genvar p = 0; p < PORT_COUNT; p++) begin : g_staged
+    assign port_staged[p] = stage_valid_q && (stage_op_q.port == PORT_W'(p));
+  end
+
   for (genvar c = 0; c < CONTEXT_COUNT; c++) begin : g_feasible
-    assign op_feasible[c] = op_valid[c] && port_room[op[c].port]
-                            && (op[c].write ? !(mod_push && mod_done_port == op[c].port) :
-                                upd_in_ready);
+    assign op_feasible[c] = op_valid[c] && port_room[op[c].port] && stage_open;
   end
 
   aks_rr_arb #(
@@ -220,10 +237,24 @@ module aks_range_write
       .gnt_idx_o(op_idx)
   );
 
-  assign op_grant   = op_gnt;
-  assign op_sel     = op[op_idx];
-  assign read_fire  = op_any && !op_sel.write;
-  assign write_fire = op_any && op_sel.write;
+  assign op_grant = op_gnt;
+  assign op_sel   = op[op_idx];
+
+  // Beat stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (stage_open) begin
+      stage_valid_q <= op_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_any) begin
+      stage_ctx_q <= op_idx;
+      stage_op_q  <= op_sel;
+    end
+  end
 
   // Update read request register
   localparam int unsigned UPD_W = PORT_W + $bits(update_req_t);
@@ -231,8 +262,8 @@ module aks_range_write
   update_req_t             upd_in;
   logic        [UPD_W-1:0] upd_out;
 
-  assign upd_in.beat = op_sel.beat;
-  assign upd_in.utag = UTAG_W'({op_idx, op_sel.slot});
+  assign upd_in.beat = stage_op_q.beat;
+  assign upd_in.utag = UTAG_W'({stage_ctx_q, stage_op_q.slot});
 
   aks_reg_slice #(
       .WIDTH(UPD_W)
@@ -240,9 +271,9 @@ module aks_range_write
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .accept_i   (1'b1),
-      .in_valid_i (read_fire),
+      .in_valid_i (stage_valid_q && !stage_op_q.write),
       .in_ready_o (upd_in_ready),
-      .in_data_i  ({op_sel.port, upd_in}),
+      .in_data_i  ({stage_op_q.port, upd_in}),
       .out_valid_o(upd_valid_o),
       .out_ready_i(upd_ready_i[upd_port_o]),
       .out_data_o (upd_out)
@@ -257,16 +288,16 @@ module aks_range_write
   rw_read_t tag_read;
   logic     modify_busy;
 
-  assign tag_read.beat  = op_sel.beat;
-  assign tag_read.port  = op_sel.port;
-  assign tag_read.kind  = op_sel.kind;
-  assign tag_read.lanes = op_sel.lanes;
+  assign tag_read.beat  = stage_op_q.beat;
+  assign tag_read.port  = stage_op_q.port;
+  assign tag_read.kind  = stage_op_q.kind;
+  assign tag_read.lanes = stage_op_q.lanes;
 
   aks_rw_modify u_modify (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .tag_we_i      (read_fire),
-      .tag_i         ({op_idx, op_sel.slot}),
+      .tag_i         ({stage_ctx_q, stage_op_q.slot}),
       .tag_read_i    (tag_read),
       .up_rsp_valid_i(up_rsp_valid_i),
       .up_rsp_i      (up_rsp_i),
@@ -293,25 +324,26 @@ module aks_range_write
   logic      [PORT_COUNT-1:0]                port_empty;
   rw_write_t                                 blind_write;
 
-  assign blind_write.ctx    = op_idx;
-  assign blind_write.beat   = op_sel.beat;
-  assign blind_write.strobe = op_sel.strobe;
-  assign blind_write.data   = op_sel.data;
+  assign blind_write.ctx    = stage_ctx_q;
+  assign blind_write.beat   = stage_op_q.beat;
+  assign blind_write.strobe = stage_op_q.strobe;
+  assign blind_write.data   = stage_op_q.data;
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port
     logic mod_here;
     logic blind_here;
 
     assign mod_here      = mod_push && (mod_done_port == PORT_W'(p));
-    assign blind_here    = write_fire && (op_sel.port == PORT_W'(p));
+    assign blind_here    = write_fire && (stage_op_q.port == PORT_W'(p));
     assign port_push[p]  = mod_here || blind_here;
     assign port_write[p] = mod_here ? mod_write : blind_write;
 
     aks_rw_write_port u_write_port (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .reserve_i      (read_fire && (op_sel.port == PORT_W'(p))),
+        .reserve_i      (read_fire && (stage_op_q.port == PORT_W'(p))),
         .finish_i       (mod_done && (mod_done_port == PORT_W'(p))),
+        .staged_i       (port_staged[p]),
         .room_o         (port_room[p]),
         .push_i         (port_push[p]),
         .push_write_i   (port_write[p]),
@@ -513,7 +545,7 @@ module aks_range_write
     if (!rst_ni) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= issue_idle && (ctx_busy == '0) && !modify_busy && !upd_valid_o
+      idle_q <= issue_idle && (ctx_busy == '0) && !stage_valid_q && !modify_busy && !upd_valid_o
                 && (port_empty == '1) && !grp_free_valid_o && !st_push_q && !q_push_valid_q;
     end
   end
@@ -560,7 +592,7 @@ module aks_range_write
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port_a
     `AKS_ASSERT(
         push_one_source_a,
-        !(mod_push && mod_done_port == PORT_W'(p) && write_fire && op_sel.port == PORT_W'(p)))
+        !(mod_push && mod_done_port == PORT_W'(p) && write_fire && stage_op_q.port == PORT_W'(p)))
   end
 
   `AKS_ASSERT_HANDSHAKE(upd_hold_a, upd_valid_o, upd_ready_i[upd_port_o], {upd_port_o, upd_req_o})
@@ -568,7 +600,9 @@ module aks_range_write
   `AKS_ASSERT_HANDSHAKE(grp_free_hold_a, grp_free_valid_o, grp_free_ready_i, grp_free_o)
   `AKS_ASSERT(q_rsv_hold_a, q_rsv_valid_o && !q_rsv_ready_i |=> q_rsv_valid_o)
   `AKS_ASSERT_NEVER(write_after_error_a, mod_push && rule[mod_write.ctx].error)
-  `AKS_ASSERT_NEVER(blind_write_after_error_a, write_fire && rule[op_idx].error)
+  `AKS_ASSERT_NEVER(blind_write_after_error_a, op_any && op_sel.write && rule[op_idx].error)
+  `AKS_ASSERT_HANDSHAKE(stage_hold_a, stage_valid_q, stage_move, {stage_ctx_q, stage_op_q})
+  `AKS_ASSERT(stage_grant_a, op_any |-> stage_open)
   `AKS_ASSERT(take_available_a, grp_take_o |-> grp_avail_i)
   `AKS_ASSERT(take_grant_index_a, take_any |-> take_grant[take_idx])
   `AKS_ASSERT(rsv_grant_index_a, rsv_any |-> rsv_gnt[rsv_idx])

@@ -125,6 +125,21 @@ module aks_rw_context
   assign visit_head = visit_q[visit_rd_q];
   assign head_group = visit_head.groups[head_lane];
 
+  // The port interleave is linear in the beat bits, so each listed group's
+  // share of it is folded when the list is written. This keeps the fold off
+  // the path from the list head to the beat arbiter.
+  rw_visit_port_t              visit_port_q[VISIT_DEPTH];
+  rw_visit_port_t              report_port;
+  logic           [PORT_W-1:0] head_port;
+
+  assign head_port = visit_port_q[visit_rd_q][head_lane];
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      report_port[lane] = port_of(BEAT_W'(report_i.visit.groups[lane]) << GROUP_BEAT_W);
+    end
+  end
+
   aks_find_first #(
       .WIDTH(LANE_COUNT)
   ) u_head_lane (
@@ -207,6 +222,17 @@ module aks_rw_context
       .idx_o  (slot_pick)
   );
 
+  // Port of each kind of beat
+  logic [PORT_W-1:0] visit_port;
+  logic [PORT_W-1:0] first_port;
+  logic [PORT_W-1:0] entry_port;
+  logic [PORT_W-1:0] group_port;
+
+  assign visit_port = head_port ^ port_of({group_base_i, GROUP_W'(0), visit_beat_q});
+  assign first_port = port_of({table_base_i, range_q.vrf, fl_next_q});
+  assign entry_port = port_of(entry_beat);
+  assign group_port = port_of({group_base_i, group_q, beat_next_q});
+
   assign can_issue  = !err_q && (writes_q < WRITE_COUNT_W'(WRITE_LIMIT));
   assign visit_room = (visit_count_q + visit_rsv_q) < VISIT_COUNT_W'(VISIT_DEPTH);
 
@@ -229,12 +255,14 @@ module aks_rw_context
           op_valid_o = 1'b1;
           op_visit   = 1'b1;
           op_o.beat  = {group_base_i, head_group, visit_beat_q};
+          op_o.port  = visit_port;
           op_o.kind  = RW_READ_GROUP;
           op_o.lanes = '1;
         end else if (can_issue && slot_any && !fl_done_q && visit_room) begin
           op_valid_o = 1'b1;
           op_first   = 1'b1;
           op_o.beat  = {table_base_i, range_q.vrf, fl_next_q};
+          op_o.port  = first_port;
           op_o.kind  = RW_READ_FIRST;
           op_o.lanes = fl_lanes;
         end
@@ -245,6 +273,7 @@ module aks_rw_context
         // read a context issues after an error
         op_valid_o = slot_any && (state_q == CTX_RECHECK || can_issue);
         op_o.beat  = entry_beat;
+        op_o.port  = entry_port;
         op_o.kind  = RW_READ_ENTRY;
         op_o.lanes = entry_lane;
       end
@@ -252,6 +281,7 @@ module aks_rw_context
       CTX_GROUP: begin
         op_valid_o = can_issue && slot_any;
         op_o.beat  = {group_base_i, group_q, beat_next_q};
+        op_o.port  = group_port;
         op_o.kind  = RW_READ_GROUP;
         op_o.lanes = group_lanes;
       end
@@ -260,6 +290,7 @@ module aks_rw_context
         op_valid_o  = can_issue;
         op_o.write  = 1'b1;
         op_o.beat   = {group_base_i, group_q, beat_next_q};
+        op_o.port   = group_port;
         op_o.data   = fill_data;
         op_o.strobe = '1;
       end
@@ -268,6 +299,7 @@ module aks_rw_context
         op_valid_o  = can_issue;
         op_o.write  = 1'b1;
         op_o.beat   = entry_beat;
+        op_o.port   = entry_port;
         op_o.data   = entry_data;
         op_o.strobe = lane_strobe(entry_lane);
       end
@@ -276,8 +308,6 @@ module aks_rw_context
         op_valid_o = 1'b0;
       end
     endcase
-
-    op_o.port = port_of(op_o.beat);
   end
 
   // --------------------------------------------------------------------------
@@ -679,7 +709,8 @@ module aks_rw_context
   // Visit storage, written in place
   always_ff @(posedge clk_i) begin
     if (visit_push) begin
-      visit_q[visit_wr_q] <= report_i.visit;
+      visit_q[visit_wr_q]      <= report_i.visit;
+      visit_port_q[visit_wr_q] <= report_port;
     end
     if (visit_clear_lane) begin
       visit_q[visit_rd_q].lanes <= head_rest;
@@ -726,6 +757,7 @@ module aks_rw_context
   `AKS_ASSERT(rsv_request_hold_a, rsv_req_o && !rsv_grant_i |=> rsv_req_o)
   `AKS_ASSERT(take_only_available_a, take_grant_i |-> grp_avail_i && take_req_o)
   `AKS_ASSERT(visit_head_valid_a, visit_count_q != '0 |-> head_any)
+  `AKS_ASSERT(op_port_a, op_valid_o |-> op_o.port == port_of(op_o.beat))
   `AKS_ASSERT_KNOWN(state_known_a, state_q)
 
 endmodule

@@ -81,6 +81,9 @@ package aks_rw_pkg;
     logic [LANE_COUNT-1:0][GROUP_W-1:0] groups;
   } rw_visit_t;
 
+  // Share of each listed group in the port of its beats
+  typedef logic [LANE_COUNT-1:0][PORT_W-1:0] rw_visit_port_t;
+
   // Outcome of one update read, returned to its context
   typedef struct packed {
     logic [READ_SLOT_W-1:0] slot;

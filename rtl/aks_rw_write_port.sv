@@ -14,6 +14,7 @@ module aks_rw_write_port
     // Reservations of update reads
     input  logic                      reserve_i,
     input  logic                      finish_i,
+    input  logic                      staged_i,
     output logic                      room_o,
     // Writes into the queue
     input  logic                      push_i,
@@ -73,7 +74,7 @@ module aks_rw_write_port
   );
 
   assign reserved_d = reserved_q + LEVEL_W'(reserve_i) - LEVEL_W'(finish_i);
-  assign room_o     = (32'(level) + 32'(reserved_q)) < WRITE_QUEUE_DEPTH;
+  assign room_o     = (32'(level) + 32'(reserved_q) + 32'(staged_i)) < WRITE_QUEUE_DEPTH;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,9 +161,11 @@ module aks_rw_write_port
   // Assertions
   // --------------------------------------------------------------------------
   `AKS_ASSERT(push_has_room_a, push_i |-> queue_ready)
-  `AKS_ASSERT(reservations_bounded_a, 32'(level) + 32'(reserved_q) <= WRITE_QUEUE_DEPTH)
+  `AKS_ASSERT(reservations_bounded_a,
+              32'(level) + 32'(reserved_q) + 32'(staged_i) <= WRITE_QUEUE_DEPTH)
   `AKS_ASSERT_NEVER(finish_unreserved_a, finish_i && reserved_q == '0 && !reserve_i)
-  `AKS_ASSERT(reserve_with_room_a, reserve_i |-> room_o)
+  `AKS_ASSERT(reserve_with_room_a,
+              reserve_i |-> staged_i && 32'(level) + 32'(reserved_q) < WRITE_QUEUE_DEPTH)
   `AKS_ASSERT_HANDSHAKE(aw_hold_a, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o})
   `AKS_ASSERT_HANDSHAKE(w_hold_a, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o})
   `AKS_ASSERT(bid_context_a,
