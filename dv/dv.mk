@@ -18,7 +18,9 @@ DV_LOG_LIMIT ?= 200000
 # ----------------------------------------------------------------------------
 # "sim" is the simulator of tools/sim.mk, which compiles and runs in one step
 # and takes every test. "verilator" runs a model built once per build, which
-# costs minutes, so it takes a few tests per build.
+# costs minutes, so it takes a few tests per build. random_init runs on two
+# seeds per build in each simulator, because its start state follows the seed.
+#
 # Update-path tests. update_exhaustion runs with GROUP_COUNT 16 and
 # update_model_u2 with GROUP_COUNT 2.
 DV_UPDATE_TESTS := \
@@ -84,6 +86,14 @@ DV_UPDATE_TESTS := \
   vrf:update_quarantine_full:237:sim \
   single:update_visit_full:136:sim \
   vrf:update_visit_full:238:sim \
+  single:update_group_snapshot:142:sim \
+  vrf:update_group_snapshot:242:sim \
+  single:group_snapshot_hold:143:sim \
+  vrf:group_snapshot_hold:243:sim \
+  single:update_group_snapshot:144:verilator \
+  vrf:update_group_snapshot:244:verilator \
+  single:group_snapshot_hold:145:verilator \
+  vrf:group_snapshot_hold:245:verilator \
   single:update_random:132:sim \
   vrf:update_random:232:sim \
   single:update_wide_add:133:verilator \
@@ -108,6 +118,8 @@ DV_TESTS := \
   single:throughput:11:verilator \
   single:static_group:12:verilator \
   single:random_init:13:verilator \
+  single:random_init:14:sim \
+  single:random_init:14:verilator \
   vrf:static_direct:21:sim \
   vrf:static_group:22:sim \
   vrf:reorder:23:sim \
@@ -124,6 +136,8 @@ DV_TESTS := \
   vrf:throughput_one:34:verilator \
   vrf:static_group:35:verilator \
   vrf:random_init:36:verilator \
+  vrf:random_init:37:sim \
+  vrf:random_init:37:verilator \
   $(DV_UPDATE_TESTS)
 
 

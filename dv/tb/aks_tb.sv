@@ -350,31 +350,82 @@ module aks_tb;
   // --------------------------------------------------------------------------
   // Port checks
   // --------------------------------------------------------------------------
-  // The internal reset ends on the second edge after rst_n rises, so every
-  // valid and ready of the block must be low at each edge until then. The
-  // first edge after time zero is skipped: from a random initial state an
-  // internal reset that starts low has no falling edge, so its flops only
-  // take the reset at that clock edge.
-  int unsigned edges_after_reset;
-  initial edges_after_reset = 0;
+  // The internal reset is asserted as rst_n falls and ends on the second
+  // rising edge after rst_n rises. Every valid and ready of the block must be
+  // low from the fall on, so they are sampled at both clock edges of the
+  // window, the first rising edge after the fall included.
+  localparam int unsigned RESET_RELEASE_EDGES = 2;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      edges_after_reset <= 0;
-    end else if (edges_after_reset < 3) begin
-      edges_after_reset <= edges_after_reset + 1;
+  // Initialized at declaration, ahead of every process at time zero
+  bit          reset_window_open = 0;
+  int unsigned edges_after_release = 0;
+  int unsigned reset_samples = 0;
+  bit          rising_edge_seen = 0;
+  bit          reset_before_first_edge = 0;
+
+  always @(negedge rst_n) begin
+    reset_window_open   = 1;
+    edges_after_release = 0;
+    if (!rising_edge_seen) reset_before_first_edge = 1;
+  end
+
+  task automatic check_reset_outputs(string edge_name);
+    logic [63:0] high;
+    high = 64'({
+      key_tready,
+      res_tvalid,
+      awvalid,
+      wvalid,
+      bready,
+      arvalid,
+      rready,
+      axil_awready,
+      axil_wready,
+      axil_bvalid,
+      axil_arready,
+      axil_rvalid,
+      irq
+    });
+    reset_samples++;
+    if (high !== 64'h0) begin
+      tb_error($sformatf(
+               "in reset at a %s edge (%s): key TREADY %b, result TVALID %b, AWVALID %b, WVALID %b, BREADY %b, ARVALID %b, RREADY %b, control AWREADY %b WREADY %b BVALID %b ARREADY %b RVALID %b, irq %b",
+               edge_name,
+               rst_n ? $sformatf(
+                   "%0d rising edges after release", edges_after_release
+               ) : "rst_n low",
+               key_tready,
+               res_tvalid,
+               awvalid,
+               wvalid,
+               bready,
+               arvalid,
+               rready,
+               axil_awready,
+               axil_wready,
+               axil_bvalid,
+               axil_arready,
+               axil_rvalid,
+               irq
+               ));
     end
-    if (rst_n ? edges_after_reset < 2 : cycle > 0) begin
-      if (|{key_tready, res_tvalid, awvalid, wvalid, bready, arvalid, rready, axil_awready, axil_wready, axil_bvalid,
-            axil_arready, axil_rvalid, irq}) begin
-        tb_error($sformatf(
-                 "a valid or ready of the block is high in reset (%s)",
-                 rst_n ? $sformatf(
-                     "edge %0d after release", edges_after_reset + 1
-                 ) : "rst_n low"
-                 ));
+  endtask
+
+  // Window end counted with a blocking update, so that outputs rising on the
+  // edge that ends the reset are outside it
+  always @(posedge clk) begin
+    rising_edge_seen = 1;
+    if (reset_window_open) begin
+      check_reset_outputs("rising");
+      if (rst_n) begin
+        edges_after_release = edges_after_release + 1;
+        if (edges_after_release >= RESET_RELEASE_EDGES) reset_window_open = 0;
       end
     end
+  end
+
+  always @(negedge clk) begin
+    if (reset_window_open) check_reset_outputs("falling");
   end
 
   for (genvar port = 0; port < PORT_COUNT; port++) begin : gen_attribute_check
@@ -431,6 +482,7 @@ module aks_tb;
   `include "aks_tb_tests.svh"
   `include "aks_test_update.svh"
   `include "aks_test_cover.svh"
+  `include "aks_test_snapshot.svh"
 
   // Tests not claimed by a process of their own go to the update tests
   initial begin

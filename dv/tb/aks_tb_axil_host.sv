@@ -202,6 +202,11 @@ module aks_tb_axil_host
     aks_tb_host_api::wait_alloc_ready(limit);
   endtask
 
+  task automatic read_group_snapshot(output logic [31:0] free, output logic [31:0] allocated,
+                                     output logic [31:0] quarantined);
+    aks_tb_host_api::read_group_snapshot(free, allocated, quarantined);
+  endtask
+
   task automatic push_command(input command_t command);
     aks_tb_host_api::push_command(command);
   endtask

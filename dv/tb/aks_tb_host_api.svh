@@ -15,6 +15,7 @@ class aks_tb_host_api;
   static int unsigned   write_tickets;
   static int unsigned   read_tickets;
   static bit            push_busy;
+  static bit            snapshot_busy;
 
   // --------------------------------------------------------------------------
   // Bus accesses
@@ -75,6 +76,18 @@ class aks_tb_host_api;
       polls++;
     end while (!data[1] && polls < limit);
     if (!data[1]) tb_error("STATUS.ALLOC_READY never rose");
+  endtask
+
+  // A read of GROUPS_FREE captures the other two counts, so no other
+  // snapshot may start until both captured values have been read
+  static task read_group_snapshot(output logic [31:0] free, output logic [31:0] allocated,
+                                  output logic [31:0] quarantined);
+    while (snapshot_busy) @(clock_tick);
+    snapshot_busy = 1;
+    read_ok(REG_GROUPS_FREE, free);
+    read_ok(REG_GROUPS_ALLOCATED, allocated);
+    read_ok(REG_GROUPS_QUARANTINED, quarantined);
+    snapshot_busy = 0;
   endtask
 
   // --------------------------------------------------------------------------

@@ -337,9 +337,7 @@
     logic [31:0] free;
     logic [31:0] allocated;
     logic [31:0] quarantined;
-    u_host.read_ok(REG_GROUPS_FREE, free);
-    u_host.read_ok(REG_GROUPS_ALLOCATED, allocated);
-    u_host.read_ok(REG_GROUPS_QUARANTINED, quarantined);
+    u_host.read_group_snapshot(free, allocated, quarantined);
     if (free + allocated + quarantined != GROUPS) begin
       tb_error($sformatf("groups free %0d + allocated %0d + quarantined %0d != %0d", free, allocated, quarantined,
                          GROUPS));
@@ -434,6 +432,118 @@
     foreach (planted[index]) queue_key(STREAMS - 1, planted_vrf[index], planted[index]);
     for (int stream = 0; stream < STREAMS; stream++) queue_random_keys(stream, key_count, 35, 10);
     end_checks();
+  endtask
+
+  // Register values that a reset sets, read before the table is configured
+  task automatic check_reset_values();
+    u_host.expect_register(REG_ID, ID_VALUE, "ID after reset");
+    u_host.expect_register(REG_BUILD, {VERSION_VALUE, 8'(VRFS), 8'(STREAMS)}, "BUILD after reset");
+    u_host.expect_register(REG_GROUP_COUNT, 32'(GROUPS), "GROUP_COUNT after reset");
+    u_host.expect_register(REG_CTRL, 32'h0, "CTRL after reset");
+    u_host.expect_register(REG_TABLE_BASE, 32'h0, "TABLE_BASE after reset");
+    u_host.expect_register(REG_GROUP_BASE, 32'h0, "GROUP_BASE after reset");
+    u_host.expect_register(REG_CMD_CTRL, 32'h0, "CMD_CTRL after reset");
+    u_host.expect_register(REG_CMD_PREFIX, 32'h0, "CMD_PREFIX after reset");
+    u_host.expect_register(REG_CMD_NEXT_HOP, 32'h0, "CMD_NEXT_HOP after reset");
+    u_host.expect_register(REG_CMD_COVER_NEXT_HOP, 32'h0, "CMD_COVER_NEXT_HOP after reset");
+    u_host.expect_register(REG_CMD_PUSH, 32'h0, "CMD_PUSH after reset");
+    u_host.expect_register(REG_CMD_LEVEL, 32'h0, "CMD_LEVEL after reset");
+    u_host.expect_register(REG_STATUS_POP, 32'h0, "STATUS_POP after reset");
+    u_host.expect_register(REG_INT_STATUS, 32'h0, "INT_STATUS after reset");
+    for (int vrf = 0; vrf < VRF_LIMIT; vrf++) begin
+      u_host.expect_register(REG_DEFAULT_ROUTE + 12'(4 * vrf), 32'h0, $sformatf("DEFAULT_ROUTE[%0d] after reset", vrf));
+    end
+    for (int stream = 0; stream < STREAM_LIMIT; stream++) begin
+      u_host.expect_register(REG_KEYS_IN + 12'(4 * stream), 32'h0, $sformatf("KEYS_IN[%0d] after reset", stream));
+      u_host.expect_register(REG_RESULTS_OUT + 12'(4 * stream), 32'h0,
+                             $sformatf("RESULTS_OUT[%0d] after reset", stream));
+    end
+    u_host.expect_register(REG_HITS, 32'h0, "HITS after reset");
+    u_host.expect_register(REG_MISSES, 32'h0, "MISSES after reset");
+    u_host.expect_register(REG_LOOKUP_ERRORS, 32'h0, "LOOKUP_ERRORS after reset");
+    for (int code = 0; code < 5; code++) begin
+      u_host.expect_register(REG_CMD_DONE + 12'(4 * code), 32'h0, $sformatf("CMD_DONE[%0d] after reset", code));
+    end
+    u_host.expect_register(REG_GROUPS_ALLOCATED, 32'h0, "GROUPS_ALLOCATED before the first GROUPS_FREE read");
+    u_host.expect_register(REG_GROUPS_QUARANTINED, 32'h0, "GROUPS_QUARANTINED before the first GROUPS_FREE read");
+    u_host.expect_register(REG_GROUPS_LOST, 32'h0, "GROUPS_LOST after reset");
+  endtask
+
+  // From random register state. rst_n falls before the first rising edge,
+  // and a key, a read and a write wait on their ports when it rises.
+  task automatic test_random_init(int unsigned key_count);
+    localparam logic [31:0] FIRST_DEST[STREAM_LIMIT] = '{32'h0A01_02C8, 32'h0A01_0282};
+    logic            [31:0] status;
+    logic            [ 1:0] read_resp;
+    logic            [ 1:0] write_resp;
+    longint unsigned        slot;
+    logic            [31:0] planted[4];
+    logic            [ 3:0] planted_vrf[4];
+    bit                     clash;
+    image.junk_invalid = 1;
+    reserved_bits_random = 1;
+    set_defaults();
+    wait (rising_edge_seen || reset_window_open);
+    if (!reset_before_first_edge || rst_n !== 1'b0) tb_error("rst_n did not fall before the first rising edge");
+
+    // On the bus from the first edge, through the reset
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      source_gap_percent[stream] = 0;
+      queue_key(stream, 4'd0, FIRST_DEST[stream]);
+    end
+    repeat (3) @(posedge clk);
+    if (!(&key_tvalid)) tb_error($sformatf("key valid %b before release", key_tvalid));
+
+    // Release between edges; the accesses start in the first cycle after it
+    #1 rst_n = 1'b1;
+    fork
+      u_host.read(REG_STATUS, status, read_resp);
+      u_host.write(REG_INT_ENABLE, 32'h7, write_resp);
+    join
+    if (read_resp !== AXI_RESP_OKAY || status !== 32'h1) begin
+      tb_error($sformatf("STATUS read in the first cycle after reset gave 0x%08h, response %b", status, read_resp));
+    end
+    if (write_resp !== AXI_RESP_OKAY) begin
+      tb_error($sformatf("INT_ENABLE write in the first cycle after reset got %b", write_resp));
+    end
+    u_host.expect_register(REG_INT_ENABLE, 32'h7, "INT_ENABLE written in the first cycle after reset");
+    if (irq !== 1'b0) tb_error("irq_o high after reset with every interrupt enabled");
+    check_reset_values();
+    if (reset_samples == 0) tb_error("no clock edge fell inside the reset");
+
+    // Sweep, then one snapshot of the empty allocator
+    u_host.wait_alloc_ready();
+    u_host.expect_register(REG_STATUS, 32'h3, "STATUS after the sweep");
+    check_groups();
+
+    configure();
+    choose_vrfs();
+    read_route_file("routes_directed.txt");
+    foreach (table_vrfs[index]) generate_routes(4'(table_vrfs[index]), 200, 60);
+    load_table();
+    foreach (planted[index]) begin
+      do begin
+        slot = image.group_slots[$urandom_range(image.group_slots.size() - 1)];
+        planted[index] = {slot[23:0], 8'($urandom())};
+        planted_vrf[index] = slot[27:24];
+        clash = 0;
+        foreach (FIRST_DEST[stream]) clash |= planted_vrf[index] == 0 && planted[index] == FIRST_DEST[stream];
+      end while (clash);
+      image.plant_nested_pointer(slot[27:24], planted[index], mem_store);
+    end
+
+    // The waiting keys are taken only once ENABLE is set
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (keys_accepted[stream] != 0) tb_error($sformatf("stream %0d took a key before ENABLE was set", stream));
+      if (!key_tvalid[stream]) tb_error($sformatf("stream %0d key left the bus before ENABLE was set", stream));
+      source_gap_percent[stream] = 20;
+    end
+    set_enable(1);
+    queue_boundary_keys(0);
+    foreach (planted[index]) queue_key(STREAMS - 1, planted_vrf[index], planted[index]);
+    for (int stream = 0; stream < STREAMS; stream++) queue_random_keys(stream, key_count, 35, 10);
+    end_checks();
+    u_host.expect_register(REG_STATUS, 32'h3, "STATUS once drained");
   endtask
 
   // Responses far out of order
@@ -743,7 +853,7 @@
 
   `AKS_TB_TEST(static_direct, test_static_direct())
   `AKS_TB_TEST(static_group, test_static_group(8_000))
-  `AKS_TB_TEST(random_init, test_static_group(3_000))
+  `AKS_TB_TEST(random_init, test_random_init(3_000))
   `AKS_TB_TEST(reorder, test_reorder())
   `AKS_TB_TEST(backpressure, test_backpressure())
   `AKS_TB_TEST(slverr_first, test_slverr_first())

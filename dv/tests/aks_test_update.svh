@@ -340,26 +340,11 @@
   // --------------------------------------------------------------------------
   // Group counts
   // --------------------------------------------------------------------------
-  // Three reads are one snapshot only when a second pass reads the same values
+  // One snapshot: GROUPS_FREE first, then the two counts it captured
   task automatic update_read_groups_now(output int unsigned free, output int unsigned allocated,
                                         output int unsigned quarantined);
     logic [31:0] value[3];
-    logic [31:0] again[3];
-    int unsigned tries;
-    tries = 0;
-    u_host.read_ok(REG_GROUPS_FREE, value[0]);
-    u_host.read_ok(REG_GROUPS_ALLOCATED, value[1]);
-    u_host.read_ok(REG_GROUPS_QUARANTINED, value[2]);
-    do begin
-      u_host.read_ok(REG_GROUPS_FREE, again[0]);
-      u_host.read_ok(REG_GROUPS_ALLOCATED, again[1]);
-      u_host.read_ok(REG_GROUPS_QUARANTINED, again[2]);
-      if (again == value) break;
-      value = again;
-    end while (
-    ++tries
-    < 50);
-    if (tries >= 50) tb_error("group counts never read the same twice in a row");
+    u_host.read_group_snapshot(value[0], value[1], value[2]);
     free = value[0];
     allocated = value[1];
     quarantined = value[2];
