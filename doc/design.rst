@@ -91,7 +91,8 @@ fl          Intake, read scheduler        Push. The intake raises fl_valid only 
 alloc       Intake, completion buffer     Written in the same cycle as the fl push
 grp         Completion buffer, scheduler  Valid and ready per port, request held
 upd         Range-write, scheduler        Valid and ready per port, request held
-lk_rsp[p]   Scheduler, completion buffer  One lane per port, valid and ready
+lk_rsp[p]   Scheduler, completion buffer  One lane per port, valid and ready,
+                                          through a register slice per lane
 up_rsp[p]   Scheduler, range-write        One lane per port, valid and ready
 release     Completion buffer, intake     One pulse per released slot, returns credit
 cmd         Control, range-write          Valid and ready at the command FIFO head
@@ -149,6 +150,11 @@ The R channel passes three registered stages:
 3. Lane select and the response register, which drives the lookup lane or
    the update lane of the port and holds until it is accepted.
 
+The lookup lane then passes a full-throughput register slice in aks_lpm
+before it reaches the completion buffer. The slice accepts a beat whenever
+it has room, so the deadlock rule of section 3 still holds, and it keeps the
+lane select out of the completion buffer's done-bit decode.
+
 Any RRESP other than OKAY sets the error flag. An assertion checks that
 RLAST is high with every beat.
 
@@ -202,16 +208,18 @@ Cycle       Step
 3 + L       First RVALID, into the R slice
 4 + L       ID table read, ID freed
 5 + L       Lane select, response register
-6 + L       Bank arbitration, bank write, done bit
-7 + L       Head-ready bit
-8 + L       Release grant, RAM read
-9 + L       Default route, output FIFO push
-10 + L      Output FIFO into the output slice
-11 + L      Result TVALID
+6 + L       Lookup response slice between the units
+7 + L       Bank arbitration, bank write, done bit
+8 + L       Head-ready bit
+9 + L       Release grant, RAM read
+10 + L      Default route, output FIFO push
+11 + L      Output FIFO into the output slice
+12 + L      Result TVALID
 ==========  ==================================================
 
-The total of L + 11 cycles meets the target of L + 16 with five cycles of
-margin. The latency test checks it on every unblocked direct-entry lookup.
+The total of L + 12 cycles meets the target of L + 16 with four cycles of
+margin. The slice at 6 + L keeps the read port's lane select out of the
+done-bit decode, whose fan-out covers every slot of a bank. The latency test checks it on every unblocked direct-entry lookup.
 
 2.5 Slot occupancy
 ------------------

@@ -58,26 +58,17 @@ module aks_cpl_buf
   // Bank arbitration
   // --------------------------------------------------------------------------
   // Each bank takes one lane per cycle. A lane that loses keeps its beat and
-  // only its own port waits. No lane is taken until the cycle after reset.
-  logic                                         active_q;
+  // only its own port waits.
   logic        [BANK_COUNT-1:0][PORT_COUNT-1:0] bank_req;
   logic        [BANK_COUNT-1:0][PORT_COUNT-1:0] bank_gnt;
   logic        [BANK_COUNT-1:0]                 bank_valid;
   logic        [BANK_COUNT-1:0][    PORT_W-1:0] bank_lane;
   lookup_rsp_t [BANK_COUNT-1:0]                 bank_rsp;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
   always_comb begin
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
       for (int lane = 0; lane < PORT_COUNT; lane++) begin
-        bank_req[bank][lane] = active_q && lk_rsp_valid_i[lane] &&
+        bank_req[bank][lane] = lk_rsp_valid_i[lane] &&
             (lk_rsp_i[lane].slot[BANK_W-1:0] == BANK_W'(bank));
       end
     end
@@ -99,11 +90,14 @@ module aks_cpl_buf
     assign bank_rsp[bank] = lk_rsp_i[bank_lane[bank]];
   end
 
+  // Ready is gated with the reset itself rather than a flag register, which
+  // would fan out into every bank's arbiter and the done-bit decode
   always_comb begin
     lk_rsp_ready_o = '0;
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
       lk_rsp_ready_o |= bank_gnt[bank];
     end
+    lk_rsp_ready_o &= {PORT_COUNT{rst_ni}};
   end
 
   // --------------------------------------------------------------------------

@@ -123,6 +123,9 @@ module aks_lpm
   update_req_t                                      upd_req;
   logic        [   PORT_COUNT-1:0]                  upd_ready;
 
+  logic        [   PORT_COUNT-1:0]                  lk_beat_valid;
+  lookup_rsp_t [   PORT_COUNT-1:0]                  lk_beat;
+  logic        [   PORT_COUNT-1:0]                  lk_beat_ready;
   logic        [   PORT_COUNT-1:0]                  lk_rsp_valid;
   lookup_rsp_t [   PORT_COUNT-1:0]                  lk_rsp;
   logic        [   PORT_COUNT-1:0]                  lk_rsp_ready;
@@ -242,13 +245,31 @@ module aks_lpm
       .m_axi_rlast_i  (m_axi_rlast_i),
       .m_axi_rvalid_i (m_axi_rvalid_i),
       .m_axi_rready_o (axi_rready),
-      .lk_rsp_valid_o (lk_rsp_valid),
-      .lk_rsp_o       (lk_rsp),
-      .lk_rsp_ready_i (lk_rsp_ready),
+      .lk_rsp_valid_o (lk_beat_valid),
+      .lk_rsp_o       (lk_beat),
+      .lk_rsp_ready_i (lk_beat_ready),
       .up_rsp_valid_o (up_rsp_valid),
       .up_rsp_o       (up_rsp),
       .up_rsp_ready_i (up_rsp_ready)
   );
+
+  // Lookup responses are registered between the two units, so that the lane
+  // select of the read port does not reach the done-bit decode of every slot
+  for (genvar port = 0; port < PORT_COUNT; port++) begin : g_lk_slice
+    aks_reg_slice #(
+        .WIDTH($bits(lookup_rsp_t))
+    ) u_lk_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .accept_i   (1'b1),
+        .in_valid_i (lk_beat_valid[port]),
+        .in_ready_o (lk_beat_ready[port]),
+        .in_data_i  (lk_beat[port]),
+        .out_valid_o(lk_rsp_valid[port]),
+        .out_ready_i(lk_rsp_ready[port]),
+        .out_data_o (lk_rsp[port])
+    );
+  end
 
   aks_cpl_buf #(
       .STREAM_COUNT(STREAM_COUNT),
