@@ -370,19 +370,45 @@ tabled in the Aksu-LPM Interface Specification, section 8.2.
 A group-creating add is timed from the CMD_PUSH write to the B handshake of
 its pointer write. Its target is the latency of the read of e, plus the
 largest latency among the 32 fill writes, plus the latency of the pointer
-write, plus 64 cycles. The budget beyond those latencies is given below.
+write, plus 64 cycles. The budget beyond those latencies is given below,
+counted from the later of the AW and W handshakes of the CMD_PUSH write.
 
-===================================================  =======
-Step                                                 Cycles
-===================================================  =======
-Command issue                                        3
-Read of e, beyond its latency                        6
-Allocation                                           1
-32 fill beats, one per cycle                         32
-Pointer write, beyond its latency                    3
-Beat stage, on the read of e, fills and pointer      3
-Total                                                48
-===================================================  =======
+=============================================================  ======
+Step                                                           Cycles
+=============================================================  ======
+Host write performed, command pushed into the command FIFO     1
+FIFO head loaded into the issue register                       1
+Range overlap registered, command started in a context         2
+Beat arbitration, read of e                                    1
+Beat stage and update read slice into the port's update queue  2
+Queue arbitration, ID and AR register slice, AR handshake      2
+ID table read, lane select and response register               2
+Modify stage lane arbitration and outcome register             2
+Report of e to the context                                     1
+Allocation from the prefetch register                          1
+32 fill beats granted, one per cycle                           32
+Beat stage, write queue and AW register of the last fill       3
+B register, count returned to the context                      1
+Write count seen at zero                                       1
+Beat arbitration, pointer write                                1
+Beat stage, write queue and AW register of the pointer write   3
+Grants lost to lookup reads and other contexts                 5
+Total                                                          61
+=============================================================  ======
+
+Without contention the add takes 56 cycles beyond its memory latencies. A
+cycle is lost when a lookup read takes the port arbiter ahead of the read of
+e, when the R register slice is still full with a lookup beat, when another
+context takes a beat grant, or when the beat stage yields its port to a
+modify-stage write. The worst case measured is 61 cycles, in update_throughput
+on aks_lpm_vrf (make test), where another context took four fill grants and
+the pointer grant. The update_latency_40 and update_latency_250 tests measure
+57 to 58 cycles in both builds.
+
+The beat arbiter is shared round-robin by the contexts. A second fill running
+in another context at the same time would take every other grant and add up
+to 32 cycles, which the budget does not cover. That overlap was not seen in
+the latency and throughput tests.
 
 5 Groups and Epochs
 ===================

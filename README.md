@@ -113,7 +113,7 @@ make target that measured each.
 | The same, aks_lpm_vrf, one stream alone | 0.98 | 0.9988 to 0.9994 | `make test` (throughput_one) |
 | The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9993 | `make test` (update_throughput) |
 | Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 11 | `make test` (latency) |
-| Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 55 to 59 | `make test` (update_latency_40, update_latency_250, update_throughput) |
+| Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 56 to 61 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
 | Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +82 / +78 ps | `make synth` |
 | Line / branch coverage of the RTL | 90% | 98.7% / 97.2% | `make coverage` |
 | Mutants killed, of 30 | 28, at most two waived | 28 killed, 2 waived | `make mutants` |
