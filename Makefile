@@ -1,6 +1,6 @@
 # ============================================================================
 # Makefile
-# Lint, tests, elaboration, synthesis and models of Aksu-LPM
+# Lint, tests, elaboration, synthesis, layout and models of Aksu-LPM
 # ============================================================================
 
 AKS_ROOT := $(CURDIR)
@@ -10,7 +10,7 @@ BUILD  ?= build
 BUILDS := single vrf
 JOBS   ?= $(shell nproc)
 
-.PHONY: all ci lint test elab synth model mutants exhaustion-full clean
+.PHONY: all ci lint test elab synth pnr model mutants exhaustion-full clean
 all: ci
 ci: lint test elab coverage formal mutants
 
@@ -31,6 +31,7 @@ lint-%:
 # ----------------------------------------------------------------------------
 include tools/sim.mk
 include tools/synth.mk
+include tools/layout.mk
 include dv/dv.mk
 include dv/coverage.mk
 include dv/formal/formal.mk
@@ -86,6 +87,11 @@ check-%: $(DV_RUNS)/%.rc
 
 mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh
+
+# ----------------------------------------------------------------------------
+# Release layout of both tops, outside CI
+# ----------------------------------------------------------------------------
+pnr: layout
 
 # ----------------------------------------------------------------------------
 # Protocol models, outside CI
