@@ -1,0 +1,50 @@
+# ============================================================================
+# signoff.mk
+# Equivalence with eqcheck and gate-level options of Poppy
+# ============================================================================
+
+EQ_OUT     := $(BUILD)/equiv
+EQ_WALL_S  ?= 1800
+EQ_THREADS ?= 2
+
+# Gate netlists run without timing, in four states from X
+SIM_GATE = -nospecify --timescale 1ns/1ps
+
+# Routed netlist of each top, as the flow of layout.mk writes it
+eq_routed_netlist = $(PNR_BUILD)/aks_lpm_$(1)/results/asap7/aks_lpm_$(1)/base/6_final.v
+
+# Cells that layout adds without any logic
+EQ_LAYOUT_CELLS := \
+  TAPCELL_ASAP7_75t_R FILLER_ASAP7_75t_R FILLERxp5_ASAP7_75t_R \
+  DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R \
+  DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
+
+.PHONY: equiv-synth equiv-routed
+
+# ----------------------------------------------------------------------------
+# Reference, job and check of one netlist: $(call eq_command,BUILD)
+# ----------------------------------------------------------------------------
+# Every macro that the wrappers can choose is a box of the reference, and is
+# compared at its pins
+eq_command = python3 tools/equiv.py --top aks_lpm_$(1) --file-list rtl/aks_lpm_$(1).f \
+  $(addprefix --define ,$(SYN_DEFINES)) --stages $(SYN_BUILD)/$(1)/stages \
+  $(addprefix --cell-lib ,$(SYN_CELL_LIBS)) \
+  $(foreach macro,$(SYN_MACROS),--macro $(macro)=$(SYN_LIB_DIR)/$(macro).lib) \
+  --clock clk_i --wall $(EQ_WALL_S) --threads $(EQ_THREADS)
+
+# ----------------------------------------------------------------------------
+# Synthesized netlists
+# ----------------------------------------------------------------------------
+equiv-synth: $(addprefix equiv-synth-,$(BUILDS))
+
+equiv-synth-%: synth-%
+	$(call eq_command,$*) --netlist $(SYN_BUILD)/$*/aks_lpm_$*.v $(EQ_OUT)/synth-$*
+
+# ----------------------------------------------------------------------------
+# Routed netlists
+# ----------------------------------------------------------------------------
+equiv-routed: $(addprefix equiv-routed-,$(BUILDS))
+
+equiv-routed-%: layout-%
+	$(call eq_command,$*) $(addprefix --ignore-cell ,$(EQ_LAYOUT_CELLS)) \
+	  --netlist $(call eq_routed_netlist,$*) $(EQ_OUT)/routed-$*
