@@ -32,7 +32,9 @@ lint-%:
 include tools/sim.mk
 include tools/synth.mk
 include tools/layout.mk
+include tools/signoff.mk
 include dv/dv.mk
+include dv/gls/gls.mk
 include dv/coverage.mk
 include dv/formal/formal.mk
 
@@ -70,6 +72,9 @@ DV_TESTS      += $(UNIT_TESTS)
 .PHONY: $(UNIT_RC_FILES)
 dv-test: $(UNIT_RC_FILES)
 
+# The RTL of the macro build, with the macro models, through static_group
+test: macro-test
+
 # ----------------------------------------------------------------------------
 # Group exhaustion at the full 65,536 groups, outside CI for its length
 # ----------------------------------------------------------------------------
@@ -89,9 +94,11 @@ mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh
 
 # ----------------------------------------------------------------------------
-# Release layout of both tops, outside CI
+# Release sign-off of both tops, outside CI
 # ----------------------------------------------------------------------------
-pnr: layout
+# Layout, equivalence of the routed netlists, and the synthesized netlists in
+# the simulator: one top-level test, and reset from X
+pnr: layout equiv-routed gate-test gate-reset
 
 # ----------------------------------------------------------------------------
 # Protocol models, outside CI

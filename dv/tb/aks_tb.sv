@@ -181,6 +181,39 @@ module aks_tb;
       .s_axil_rready_i (axil_rready), \
       .irq_o           (irq)
 
+`ifdef AKS_TB_GATE
+  // The netlist has no parameters and keeps every group
+  if (GROUPS != GROUP_MAX) begin : g_gate_groups
+    $fatal(1, "the netlist is built with %0d groups", GROUP_MAX);
+  end
+
+`ifdef AKS_TB_VRF
+  aks_lpm_vrf u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .s_key_tdata_i (key_tdata),
+      .s_key_tvalid_i(key_tvalid),
+      .s_key_tready_o(key_tready),
+      .m_res_tdata_o (res_tdata),
+      .m_res_tvalid_o(res_tvalid),
+      .m_res_tready_i(res_tready),
+      `AKS_TB_MEMORY_AND_HOST_PORTS
+  );
+`else
+  aks_lpm_single u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .s_key_tdata_i (key_tdata[0]),
+      .s_key_tvalid_i(key_tvalid[0]),
+      .s_key_tready_o(key_tready[0]),
+      .m_res_tdata_o (res_tdata[0]),
+      .m_res_tvalid_o(res_tvalid[0]),
+      .m_res_tready_i(res_tready[0]),
+      `AKS_TB_MEMORY_AND_HOST_PORTS
+  );
+`endif
+
+`else
 `ifdef AKS_TB_VRF
   aks_lpm_vrf #(
       .GROUP_COUNT(GROUPS)
@@ -209,6 +242,8 @@ module aks_tb;
       .m_res_tready_i(res_tready[0]),
       `AKS_TB_MEMORY_AND_HOST_PORTS
   );
+`endif
+
 `endif
 
   `undef AKS_TB_MEMORY_AND_HOST_PORTS
@@ -428,6 +463,49 @@ module aks_tb;
     if (reset_window_open) check_reset_outputs("falling");
   end
 
+  // Known control outputs at every edge while rst_n is high, each output
+  // named once at its first unknown value. Netlist runs start from X, so they
+  // always check; other runs check only where a test asks.
+  bit              known_check;
+  longint unsigned known_edges;
+  bit              known_reported[string];
+
+`ifdef AKS_TB_GATE
+  initial known_check = 1;
+`endif
+
+  function automatic void expect_known(string name, logic [7:0] value, int unsigned width);
+    string label;
+    for (int index = 0; index < width; index++) begin
+      label = width > 1 ? $sformatf("%s[%0d]", name, index) : name;
+      if ($isunknown(value[index]) && !known_reported.exists(label)) begin
+        known_reported[label] = 1;
+        tb_error($sformatf("%s is unknown at edge %0d after reset", label, known_edges + 1));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      known_edges <= 0;
+    end else if (known_check) begin
+      expect_known("s_key_tready_o", 8'(key_tready), STREAMS);
+      expect_known("m_res_tvalid_o", 8'(res_tvalid), STREAMS);
+      expect_known("m_axi_awvalid_o", 8'(awvalid), PORT_COUNT);
+      expect_known("m_axi_wvalid_o", 8'(wvalid), PORT_COUNT);
+      expect_known("m_axi_bready_o", 8'(bready), PORT_COUNT);
+      expect_known("m_axi_arvalid_o", 8'(arvalid), PORT_COUNT);
+      expect_known("m_axi_rready_o", 8'(rready), PORT_COUNT);
+      expect_known("s_axil_awready_o", 8'(axil_awready), 1);
+      expect_known("s_axil_wready_o", 8'(axil_wready), 1);
+      expect_known("s_axil_bvalid_o", 8'(axil_bvalid), 1);
+      expect_known("s_axil_arready_o", 8'(axil_arready), 1);
+      expect_known("s_axil_rvalid_o", 8'(axil_rvalid), 1);
+      expect_known("irq_o", 8'(irq), 1);
+      known_edges <= known_edges + 1;
+    end
+  end
+
   for (genvar port = 0; port < PORT_COUNT; port++) begin : gen_attribute_check
     ar_attributes :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -483,6 +561,7 @@ module aks_tb;
   `include "aks_test_update.svh"
   `include "aks_test_cover.svh"
   `include "aks_test_snapshot.svh"
+  `include "aks_test_gate.svh"
 
   // Tests not claimed by a process of their own go to the update tests
   initial begin
