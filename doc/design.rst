@@ -529,7 +529,8 @@ are flops: the ID tables (4 x 256 x 15), the ID free vectors, the done bits
 
 The clock period is 3.125 ns. At the slow corner a 32-bit add stage takes
 1.1 ns, so a stage holds at most two such operations. Every top-level port
-is driven from or captured into a register. The done vector, the ID tables,
+is driven from or captured into a register. The VALID and READY outputs and
+irq_o pass one AND gate with the synchronized reset on the way out. The done vector, the ID tables,
 the summary find-first and the range comparators are read through
 registered stages. The beat operation that the range-write arbiter grants is
 registered before it fans out to the read table and the four write queues.
@@ -542,9 +543,13 @@ therefore needs no fold between the list head and the arbiter.
 
 The reset synchronizer asserts the internal reset asynchronously and
 releases it on the second clock edge after rst_ni rises. Control state is
-reset, and RAM contents are not. The register slices hold ready low in
-reset, so no port takes a transfer before the logic behind it runs. The
-allocator sweep starts when reset ends.
+reset, and RAM contents are not. Every VALID and READY output and irq_o is
+gated with the synchronized reset net in aks_lpm, so no port presents a
+transfer or takes one while the logic behind it is in reset. The gate
+takes the net itself rather than a register, so the outputs fall as reset
+asserts, even in a simulation whose registers start from random values and
+are cleared only by the first clock edge. The completion buffer gates its
+lane ready the same way. The allocator sweep starts when reset ends.
 
 10 Protocol Models
 ==================
