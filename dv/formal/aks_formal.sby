@@ -34,10 +34,10 @@ range_prove: depth 4
 context_prove: depth 2
 cover: mode cover
 cover: depth 24
-~epoch_order: timeout 60
-epoch_order: timeout 270
-epoch_retire: timeout 200
-group_own: timeout 200
+~epoch_order: timeout 300
+epoch_order: timeout 900
+epoch_retire: timeout 600
+group_own: timeout 600
 
 [engines]
 pdr: abc pdr

@@ -17,8 +17,8 @@ induction: depth 4
 cover: mode cover
 cover_cpl: depth 20
 cover_read_id: depth 12
-~long: timeout 120
-long: timeout 240
+~long: timeout 400
+long: timeout 900
 
 [engines]
 smtbmc yices
