@@ -219,7 +219,8 @@ Cycle       Step
 
 The total of L + 12 cycles meets the target of L + 16 with four cycles of
 margin. The slice at 6 + L keeps the read port's lane select out of the
-done-bit decode, whose fan-out covers every slot of a bank. The latency test checks it on every unblocked direct-entry lookup.
+done-bit decode, whose fan-out covers every slot of a bank. The latency test
+checks it on every unblocked direct-entry lookup.
 
 2.5 Slot occupancy
 ------------------
@@ -400,10 +401,9 @@ Without contention the add takes 56 cycles beyond its memory latencies. A
 cycle is lost when a lookup read takes the port arbiter ahead of the read of
 e, when the R register slice is still full with a lookup beat, when another
 context takes a beat grant, or when the beat stage yields its port to a
-modify-stage write. The worst case measured is 61 cycles, in update_throughput
-on aks_lpm_vrf (make test), where another context took four fill grants and
-the pointer grant. The update_latency_40 and update_latency_250 tests measure
-57 to 58 cycles in both builds.
+modify-stage write. The worst case measured by make test is 60 cycles, in
+update_throughput_one on aks_lpm_vrf. The update_latency_40 and
+update_latency_250 tests measure 57 to 58 cycles in both builds.
 
 The beat arbiter is shared round-robin by the contexts. A second fill running
 in another context at the same time would take every other grant and add up
@@ -530,9 +530,10 @@ are flops: the ID tables (4 x 256 x 15), the ID free vectors, the done bits
 The clock period is 3.125 ns. At the slow corner a 32-bit add stage takes
 1.1 ns, so a stage holds at most two such operations. Every top-level port
 is driven from or captured into a register. The VALID and READY outputs and
-irq_o pass one AND gate with the synchronized reset on the way out. The done vector, the ID tables,
-the summary find-first and the range comparators are read through
-registered stages. The beat operation that the range-write arbiter grants is
+irq_o pass one AND gate with the synchronized reset on the way out. The done
+vector, the ID tables, the summary find-first and the range comparators are
+read through registered stages. Lookup responses pass a register slice per
+port between the read scheduler and the completion buffer (section 2.4). The beat operation that the range-write arbiter grants is
 registered before it fans out to the read table and the four write queues.
 A context's visit list stores, with each group, the group's share of the
 port interleave, folded when the list is written. The port of a group read
@@ -748,3 +749,35 @@ still in flight.
 
 Every unit described here is built. Tests that fail, targets not yet met and
 features not yet built are listed in dv/known_issues.txt.
+
+12.1 Release 1.0
+----------------
+
+Release 1.0 is the RTL that the BUILD register reports as version 0x0100.
+The following were run on that RTL, each to a pass:
+
+* make ci: lint, elaboration, every unit and top-level test of both builds
+  in both simulators, coverage with its cover points, the formal proofs and
+  the mutants.
+* make synth: both tops at full size.
+* make pnr: synthesis, placement and routing of both tops whole at full
+  size, the check of the layout reports at both corners, the equivalence of
+  each routed netlist with its RTL, and static_group and the reset from X on
+  each synthesized netlist.
+* make equiv-synth: the equivalence of each synthesized netlist with its RTL.
+* make model: the Murphi models of the update protocol.
+* make exhaustion-full: group exhaustion at 65,536 groups.
+
+The following were not run or not checked:
+
+* Gate-level simulation of the routed netlists, and gate-level simulation
+  with back-annotated delays. The gate-level tests run on the synthesized
+  netlists with the platform's cell models and no delay file.
+* The platform's RAM macros have no behavioural model, so the macro
+  wrappers are simulated against the models of dv/gls, which are written to
+  the assumptions listed in dv/known_issues.txt (ram_macros).
+* The equivalence checks run with the checker's control-signal rule off,
+  because the platform's flip-flops with asynchronous reset have only an
+  inverted output (tools/README.rst).
+* Formal proofs cover the units and sizes listed in dv/formal/README.rst;
+  the rest is checked in simulation.

@@ -29,6 +29,10 @@ aks_lpm_single    1            1           1,024              0x0100_0101
 aks_lpm_vrf       2            16          512                0x0100_1002
 ================  ===========  ==========  =================  ===============
 
+This specification describes release 1.0, whose BUILD register reads
+version 0x0100. What was run for the release, and what was not, is listed
+in the Aksu-LPM Microarchitecture, section 12.1.
+
 A slot holds one lookup from the time it leaves the stream's two-entry
 input register (section 4.3) until its result is released.
 

@@ -50,6 +50,13 @@ with their covering tests are in [doc/design_review.rst](doc/design_review.rst).
 Software sees the block through the register header
 [sw/aks_lpm_regs.h](sw/aks_lpm_regs.h).
 
+## Release
+
+This is release 1.0; the BUILD register reads version 0x0100. Both tops were
+synthesized, placed and routed whole at full size by `make pnr`, and their
+figures are in the measured results below. What was run for the release and
+what was not is listed in doc/design.rst, section 12.1.
+
 ## Features
 
 - One key per clock over one stream, or over two independent streams with 16
@@ -80,10 +87,10 @@ cannot run:
 | Target          | What it does |
 |-----------------|--------------|
 | `make lint`     | Verilator -Wall and slang on both builds, waivers with their reasons in rtl/lint/waivers.vlt |
-| `make test`     | The unit testbenches of the completion buffer and the range-write engine, and every top-level test of both builds in the simulator and in Verilator, with assertions on; one line per test and a final line `N passed, N failed` |
+| `make test`     | The unit testbenches of the completion buffer and the range-write engine, and every top-level test of both builds in the simulator and in Verilator, with assertions on; one line per test and a final line `N passed, N failed`. It also runs static_group on the RTL of the macro build with the behavioural macro models of dv/gls |
 | `make elab`     | The synthesis tool's check for latches, combinational loops and undriven or multiply driven nets |
 | `make coverage` | Line and branch coverage in Verilator over a set of tests, against 90%, with the test plan's cover points; exclusions and their reasons are in dv/coverage_waivers |
-| `make formal`   | SymbiYosys proofs of the FIFO, register slice, ID pool, arbiter, quarantine order and retirement, group ownership and counts, and range exclusivity (dv/formal/README.rst), and the same properties as assertions in the simulator |
+| `make formal`   | SymbiYosys proofs at small sizes of the FIFO, register slice, ID pool, arbiter, quarantine order and retirement, group ownership and counts, range exclusivity, completion order and read-ID lifetime (dv/formal/README.rst), and the same properties as assertions in the simulator |
 | `make mutants`  | The 30 mutants of dv/mutants/mutants.csv, each on a copy of the RTL against its test (dv/mutants/README.rst) |
 
 A failing test that is on the known-issues list
@@ -95,6 +102,8 @@ Targets outside CI:
 | Target                | What it does |
 |-----------------------|--------------|
 | `make synth`          | Synthesis of both tops at full size on ASAP7, with a summary of slack, worst paths, cells, area and macros |
+| `make pnr`            | Release sign-off of both tops at full size: synthesis, placement and routing under OpenROAD-flow-scripts on ASAP7 from one configuration (syn/layout.mk) and the synthesis SDC, a check of the layout reports (syn/layout_check.py), the equivalence checker on each routed netlist against its RTL, and static_group and a reset from X on each synthesized netlist in the simulator |
+| `make equiv-synth`    | The equivalence checker on each synthesized netlist against its RTL |
 | `make exhaustion-full`| Group exhaustion at the full 65,536 groups (about 9.6 million cycles) |
 | `make model`          | The Murphi models of the update protocol (needs the rumur package) |
 
@@ -110,12 +119,24 @@ make target that measured each.
 |---|---|---|---|
 | Keys accepted per cycle, 100,000 keys, latency 40 to 250, 30% in groups, aks_lpm_single | 0.98 | 1.0000 | `make test` (throughput) |
 | The same, aks_lpm_vrf, both streams | 0.98 | 1.0000 | `make test` (throughput) |
-| The same, aks_lpm_vrf, one stream alone | 0.98 | 0.9988 to 0.9994 | `make test` (throughput_one) |
-| The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9993 | `make test` (update_throughput) |
-| Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 11 | `make test` (latency) |
-| Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 56 to 61 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
-| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +82 / +78 ps | `make synth` |
-| Line / branch coverage of the RTL | 90% | 98.7% / 97.2% | `make coverage` |
+| The same, aks_lpm_vrf, one stream alone | 0.98 | 0.9985 to 0.9988 | `make test` (throughput_one) |
+| The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9987 | `make test` (update_throughput, update_throughput_one) |
+| Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 12 | `make test` (latency) |
+| Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 57 to 60 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +336 / +301 ps | `make synth` |
+| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1266 / +1940 ps | `make pnr` |
+| The same, vrf | 0 ps | +1322 / +1941 ps | `make pnr` |
+| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +49.5 / +18.5 ps | `make pnr` |
+| The same, vrf | 0 ps | +59.7 / +18.0 ps | `make pnr` |
+| Unrouted nets and router DRC violations, single / vrf | 0 | 0 and 0 / 0 and 0 | `make pnr` |
+| Standard cells after routing, single / vrf | | 224,009 / 233,417 | `make pnr` |
+| Standard-cell area, single / vrf | | 31,191 / 32,548 µm² | `make pnr` |
+| Macros, each top | | 14 (6,445 µm²) | `make pnr` |
+| Core utilization, single / vrf | | 49.0% / 49.2% | `make pnr` |
+| Routed wire length, single / vrf | | 1.21 m / 1.25 m | `make pnr` |
+| Routed netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make pnr` |
+| static_group and reset from X on the synthesized netlist, single / vrf | pass | pass / pass | `make pnr` |
+| Line / branch coverage of the RTL | 90% | 98.7% / 96.9% | `make coverage` |
 | Mutants killed, of 30 | 28, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 ## Known issues
