@@ -406,9 +406,11 @@ update_throughput_one on aks_lpm_vrf. The update_latency_40 and
 update_latency_250 tests measure 57 to 58 cycles in both builds.
 
 The beat arbiter is shared round-robin by the contexts. A second fill running
-in another context at the same time would take every other grant and add up
-to 32 cycles, which the budget does not cover. That overlap was not seen in
-the latency and throughput tests.
+in another context at the same time takes every other grant and adds up to
+32 cycles, which the budget does not cover. The update_fill_overlap test
+runs two and four group-creating adds at once and measures up to 95 cycles
+beyond the memory latencies, so the target is missed under that load (see
+dv/known_issues.txt).
 
 5 Groups and Epochs
 ===================

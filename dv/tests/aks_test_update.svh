@@ -2499,6 +2499,42 @@
     update_finish();
   endtask
 
+  // Group-creating adds two and four at a time, each in its own first-level
+  // beat, so their fills run in the same cycles, at a fixed memory latency
+  // under lookup traffic; every add is held to the update latency target
+  task automatic test_update_fill_overlap();
+    logic        [3:0] vrf;
+    int unsigned       width;
+    update_start();
+    set_full_rate();
+    mem_latency_mode = LATENCY_FIXED;
+    mem_latency_min = 100;
+    mem_latency_max = 100;
+    vrf = update_vrf(5);
+    update_add(vrf, ip(10, 70, 0, 0), 16);
+    for (int index = 0; index < 16; index++) update_add(vrf, ip(10, 71, index, 128), 25);
+    u_host.wait_commands();
+    update_region(vrf, ip(10, 70, 0, 0), 16, 7);
+    for (int index = 0; index < 16; index++) update_region(vrf, ip(10, 71, index, 0), 24);
+    update_traffic_on = 1;
+    update_run(1_000);
+    u_update_monitor.clear_statistics();
+    u_update_monitor.latency_check = 1;
+
+    for (int round = 0; round < 12; round++) begin
+      width = round % 2 == 0 ? 2 : 4;
+      for (int add = 0; add < width; add++) begin
+        update_add(vrf, ip(10, 90 + round, add * 8, $urandom_range(255)), $urandom_range(25, 32));
+      end
+      u_host.wait_commands();
+      update_run($urandom_range(50, 150));
+    end
+    u_update_monitor.report("fill overlap");
+    print_publish_figure("update_fill_overlap");
+    u_update_monitor.latency_check = 0;
+    update_finish();
+  endtask
+
   function automatic void print_publish_figure(string title);
     int unsigned timed;
     longint      worst;
@@ -2646,6 +2682,7 @@
       "update_status_order": test_update_status_order();
       "update_latency_40": test_update_latency(40);
       "update_latency_250": test_update_latency(250);
+      "update_fill_overlap": test_update_fill_overlap();
       "update_throughput": test_update_throughput(STREAMS);
       "update_throughput_one": test_update_throughput(1);
       "update_model_u1": test_update_model_u1();
