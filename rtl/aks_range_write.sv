@@ -211,18 +211,22 @@ module aks_range_write
   // The granted operation is registered before it reaches the read table and
   // the write queues. A staged blind write yields its port to the modify
   // stage, which never waits, and the arbiter holds while the stage is held.
-  assign stage_yield = mod_push && (mod_done_port == stage_op_q.port);
+  // A quad fill takes all four ports, so it waits for any modify push.
+  assign stage_yield = mod_push && (stage_op_q.quad || mod_done_port == stage_op_q.port);
   assign read_fire   = stage_valid_q && !stage_op_q.write && upd_in_ready;
   assign write_fire  = stage_valid_q && stage_op_q.write && !stage_yield;
   assign stage_move  = read_fire || write_fire;
   assign stage_open  = !stage_valid_q || stage_move;
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_staged
-    assign port_staged[p] = stage_valid_q && (stage_op_q.port == PORT_W'(p));
+    assign port_staged[p] = stage_valid_q && (stage_op_q.quad || stage_op_q.port == PORT_W'(p));
   end
 
   for (genvar c = 0; c < CONTEXT_COUNT; c++) begin : g_feasible
-    assign op_feasible[c] = op_valid[c] && port_room[op[c].port] && stage_open;
+    logic room;
+
+    assign room           = op[c].quad ? (port_room == '1) : port_room[op[c].port];
+    assign op_feasible[c] = op_valid[c] && room && stage_open;
   end
 
   aks_rr_arb #(
@@ -322,21 +326,32 @@ module aks_range_write
   logic      [PORT_COUNT-1:0][CONTEXT_W-1:0] port_b_ctx;
   logic      [PORT_COUNT-1:0]                port_b_error;
   logic      [PORT_COUNT-1:0]                port_empty;
+  logic      [PORT_COUNT-1:0]                blind_push;
   rw_write_t                                 blind_write;
+  rw_fill_t                                  stage_fill;
 
   assign blind_write.ctx    = stage_ctx_q;
   assign blind_write.beat   = stage_op_q.beat;
   assign blind_write.strobe = stage_op_q.strobe;
   assign blind_write.data   = stage_op_q.data;
+  assign stage_fill         = stage_op_q.data[$bits(rw_fill_t)-1:0];
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port
-    logic mod_here;
-    logic blind_here;
+    logic                   mod_here;
+    logic      [BEAT_W-1:0] quad_beat;
+    rw_write_t              quad_write;
 
-    assign mod_here      = mod_push && (mod_done_port == PORT_W'(p));
-    assign blind_here    = write_fire && (stage_op_q.port == PORT_W'(p));
-    assign port_push[p]  = mod_here || blind_here;
-    assign port_write[p] = mod_here ? mod_write : blind_write;
+    // The port sets the low beat bits of a quad, by the interleave fold
+    assign quad_beat         = {stage_op_q.beat[BEAT_W-1:PORT_W], stage_op_q.port ^ PORT_W'(p)};
+    assign quad_write.ctx    = stage_ctx_q;
+    assign quad_write.beat   = quad_beat;
+    assign quad_write.strobe = '1;
+    assign quad_write.data   = fill_beat_data(stage_fill, quad_beat[GROUP_BEAT_W-1:0]);
+
+    assign mod_here          = mod_push && (mod_done_port == PORT_W'(p));
+    assign blind_push[p]     = write_fire && (stage_op_q.quad || stage_op_q.port == PORT_W'(p));
+    assign port_push[p]      = mod_here || blind_push[p];
+    assign port_write[p]     = mod_here ? mod_write : (stage_op_q.quad ? quad_write : blind_write);
 
     aks_rw_write_port u_write_port (
         .clk_i          (clk_i),
@@ -590,10 +605,35 @@ module aks_range_write
   end
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port_a
-    `AKS_ASSERT(
-        push_one_source_a,
-        !(mod_push && mod_done_port == PORT_W'(p) && write_fire && stage_op_q.port == PORT_W'(p)))
+    `AKS_ASSERT(push_one_source_a, !(mod_push && mod_done_port == PORT_W'(p) && blind_push[p]))
+    `AKS_ASSERT(push_port_a, port_push[p] |-> port_of(port_write[p].beat) == PORT_W'(p))
   end
+
+  // One push on every port per quad grant
+  `AKS_ASSERT(quad_every_port_a, write_fire && stage_op_q.quad |-> blind_push == '1)
+  `AKS_ASSERT(quad_granted_with_room_a, op_any && op_sel.quad |-> port_room == '1)
+
+`ifndef AKS_ASSERT_OFF
+  logic [OP_WRITES_W-1:0] granted_writes;
+  logic [OP_WRITES_W-1:0] staged_writes;
+  logic [OP_WRITES_W-1:0] pushed_writes;
+  logic [OP_WRITES_W-1:0] owed_writes_q;
+
+  // Writes counted by the contexts at the grant and not yet pushed
+  assign granted_writes = op_any ? op_writes(op_sel.write, op_sel.quad) : '0;
+  assign staged_writes  = stage_valid_q ? op_writes(stage_op_q.write, stage_op_q.quad) : '0;
+  assign pushed_writes  = OP_WRITES_W'($countones(blind_push));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_writes_q <= '0;
+    end else begin
+      owed_writes_q <= owed_writes_q + granted_writes - pushed_writes;
+    end
+  end
+
+  `AKS_ASSERT(pushed_as_counted_a, owed_writes_q == staged_writes)
+`endif
 
   `AKS_ASSERT_HANDSHAKE(upd_hold_a, upd_valid_o, upd_ready_i[upd_port_o], {upd_port_o, upd_req_o})
   `AKS_ASSERT(upd_port_a, upd_valid_o |-> upd_port_o == port_of(upd_req_o.beat))

@@ -156,22 +156,22 @@ module aks_rw_context
   // --------------------------------------------------------------------------
   // Beat addresses, lanes and write data
   // --------------------------------------------------------------------------
-  logic   [     BEAT_W-1:0] entry_beat;
-  logic   [ LANE_COUNT-1:0] entry_lane;
-  logic   [ LANE_COUNT-1:0] fl_lanes;
-  logic   [ LANE_COUNT-1:0] group_lanes;
-  logic                     group_beat_in;
-  entry_t                   route_entry;
-  entry_t                   base_entry;
-  entry_t                   cover_entry;
-  entry_t                   pointer_entry;
-  logic   [     DATA_W-1:0] fill_data;
-  logic   [     DATA_W-1:0] entry_data;
-  logic   [ READ_SLOTS-1:0] slot_free;
-  logic                     slot_any;
-  logic   [READ_SLOT_W-1:0] slot_pick;
-  logic                     can_issue;
-  logic                     visit_room;
+  logic     [     BEAT_W-1:0] entry_beat;
+  logic     [ LANE_COUNT-1:0] entry_lane;
+  logic     [ LANE_COUNT-1:0] fl_lanes;
+  logic     [ LANE_COUNT-1:0] group_lanes;
+  logic                       group_beat_in;
+  entry_t                     route_entry;
+  entry_t                     base_entry;
+  entry_t                     cover_entry;
+  entry_t                     pointer_entry;
+  rw_fill_t                   fill;
+  logic     [     DATA_W-1:0] entry_data;
+  logic     [ READ_SLOTS-1:0] slot_free;
+  logic                       slot_any;
+  logic     [READ_SLOT_W-1:0] slot_pick;
+  logic                       can_issue;
+  logic                       visit_room;
 
   assign entry_beat = {table_base_i, range_q.vrf, range_q.first[FL_INDEX_W-1:LANE_W]};
   assign entry_lane = LANE_COUNT'(1) << range_q.first[LANE_W-1:0];
@@ -204,9 +204,16 @@ module aks_rw_context
   // The parent entry e is expanded unless it is invalid
   assign base_entry = (entry_q.valid && !entry_q.extended) ? entry_q : '0;
 
+  // Fill beat data is formed per port after the beat stage
+  assign fill = '{
+          base: base_entry,
+          route: route_entry,
+          first: entry_first_q,
+          last: entry_last_q
+      };
+
   always_comb begin
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
-      fill_data[ENTRY_W*lane+:ENTRY_W]  = group_lanes[lane] ? route_entry : base_entry;
       entry_data[ENTRY_W*lane+:ENTRY_W] = (state_q == CTX_POINTER) ? pointer_entry : cover_entry;
     end
   end
@@ -286,12 +293,14 @@ module aks_rw_context
         op_o.lanes = group_lanes;
       end
 
+      // Four beats of one quad sit on four different ports
       CTX_FILL: begin
         op_valid_o  = can_issue;
         op_o.write  = 1'b1;
+        op_o.quad   = 1'b1;
         op_o.beat   = {group_base_i, group_q, beat_next_q};
         op_o.port   = group_port;
-        op_o.data   = fill_data;
+        op_o.data   = DATA_W'(fill);
         op_o.strobe = '1;
       end
 
@@ -432,8 +441,8 @@ module aks_rw_context
 
       CTX_FILL: begin
         if (op_fire) begin
-          beat_next_d = beat_next_q + 1'b1;
-          if (beat_next_q == GROUP_BEAT_W'(GROUP_BEATS - 1)) begin
+          beat_next_d = beat_next_q + GROUP_BEAT_W'(QUAD_BEATS);
+          if (beat_next_q == GROUP_BEAT_W'(GROUP_BEATS - QUAD_BEATS)) begin
             state_d = CTX_FILL_WAIT;
           end
         end else if (err_q) begin
@@ -581,7 +590,10 @@ module aks_rw_context
   // --------------------------------------------------------------------------
   // Counters and flags
   // --------------------------------------------------------------------------
-  logic first_report;
+  logic                   first_report;
+  logic [OP_WRITES_W-1:0] op_count;
+
+  assign op_count     = op_fire ? op_writes(op_o.write, op_o.quad) : '0;
 
   assign first_report = report_valid_i && (report_i.kind == RW_READ_FIRST);
   assign visit_push   = first_report && (report_i.visit.lanes != '0);
@@ -595,7 +607,7 @@ module aks_rw_context
       slot_busy_d[report_i.slot] = 1'b0;
     end
 
-    writes_d = writes_q + WRITE_COUNT_W'(op_fire && op_o.write)
+    writes_d = writes_q + WRITE_COUNT_W'(op_count)
                + WRITE_COUNT_W'(report_valid_i && report_i.written) - WRITE_COUNT_W'(b_count_i);
 
     deep_d = deep_q;
@@ -758,6 +770,9 @@ module aks_rw_context
   `AKS_ASSERT(take_only_available_a, take_grant_i |-> grp_avail_i && take_req_o)
   `AKS_ASSERT(visit_head_valid_a, visit_count_q != '0 |-> head_any)
   `AKS_ASSERT(op_port_a, op_valid_o |-> op_o.port == port_of(op_o.beat))
+  `AKS_ASSERT(quad_fill_only_a, op_valid_o && op_o.quad |-> state_q == CTX_FILL && op_o.write)
+  `AKS_ASSERT(quad_aligned_a, op_valid_o && op_o.quad |-> op_o.beat[PORT_W-1:0] == '0)
+  `AKS_ASSERT(quad_counted_a, op_fire && op_o.quad |-> op_count == OP_WRITES_W'(QUAD_BEATS))
   `AKS_ASSERT_KNOWN(state_known_a, state_q)
 
 endmodule

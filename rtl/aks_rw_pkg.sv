@@ -20,6 +20,8 @@ package aks_rw_pkg;
   localparam int unsigned WRITE_QUEUE_DEPTH = 8;
   localparam int unsigned GROUP_BEATS = 32;
   localparam int unsigned GROUP_BEAT_W = 5;
+  localparam int unsigned QUAD_BEATS = PORT_COUNT;
+  localparam int unsigned OP_WRITES_W = 3;
   localparam int unsigned GROUP_ENTRY_W = 8;
   localparam int unsigned DEEP_COUNT_W = 9;
   localparam int unsigned LANE_DEEP_W = 4;
@@ -48,6 +50,7 @@ package aks_rw_pkg;
   // Beat operation offered by a context
   typedef struct packed {
     logic                   write;
+    logic                   quad;
     logic [BEAT_W-1:0]      beat;
     logic [PORT_W-1:0]      port;
     rw_read_kind_e          kind;
@@ -56,6 +59,14 @@ package aks_rw_pkg;
     logic [DATA_W-1:0]      data;
     logic [STRB_W-1:0]      strobe;
   } rw_op_t;
+
+  // Fill of four group beats, carried in the data of a quad operation
+  typedef struct packed {
+    entry_t                   base;
+    entry_t                   route;
+    logic [GROUP_ENTRY_W-1:0] first;
+    logic [GROUP_ENTRY_W-1:0] last;
+  } rw_fill_t;
 
   // Outstanding update read, indexed by the read tag
   typedef struct packed {
@@ -162,6 +173,27 @@ package aks_rw_pkg;
                     && (!at_last || LANE_W'(lane) <= last_lane);
     end
     return lanes;
+  endfunction
+
+  // Writes that one granted operation puts in flight
+  function automatic logic [OP_WRITES_W-1:0] op_writes(input logic write, input logic quad);
+    if (!write) begin
+      return '0;
+    end
+    return quad ? OP_WRITES_W'(QUAD_BEATS) : OP_WRITES_W'(1);
+  endfunction
+
+  // Fill data of one group beat: the route over its range, the base elsewhere
+  function automatic logic [DATA_W-1:0] fill_beat_data(input rw_fill_t fill,
+                                                       input logic [GROUP_BEAT_W-1:0] beat);
+    logic [       DATA_W-1:0] data;
+    logic [GROUP_ENTRY_W-1:0] entry;
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      entry = {beat, LANE_W'(lane)};
+      data[ENTRY_W*lane+:ENTRY_W] = (entry >= fill.first && entry <= fill.last) ? fill.route
+                                                                                 : fill.base;
+    end
+    return data;
   endfunction
 
   function automatic logic [STRB_W-1:0] lane_strobe(input logic [LANE_COUNT-1:0] lanes);
