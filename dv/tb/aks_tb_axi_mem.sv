@@ -282,6 +282,10 @@ module aks_tb_axi_mem
         access.due_cycle = cycle + mem_read_delay_once[access.beat] - 1;
         mem_read_delay_once.delete(access.beat);
       end
+      if (mem_read_due_once.exists(access.beat)) begin
+        if (mem_read_due_once[access.beat] > cycle) access.due_cycle = mem_read_due_once[access.beat];
+        mem_read_due_once.delete(access.beat);
+      end
       if (access.due_cycle <= read_last_due[port][access.id]) begin
         access.due_cycle = read_last_due[port][access.id] + 1;
       end

@@ -165,6 +165,7 @@ package aks_tb_pkg;
   bit mem_r_hold[PORT_COUNT];
   bit mem_write_error_applies = 0;
   int unsigned mem_read_delay_once[longint unsigned];
+  longint unsigned mem_read_due_once[longint unsigned];
   int unsigned mem_write_delay_once[longint unsigned];
   bit mem_log_reads = 0;
   access_record_t mem_read_log[$];

@@ -2535,6 +2535,44 @@
     update_finish();
   endtask
 
+  // Four group-creating adds whose reads of e are all answered in one cycle,
+  // so their fills start together whatever the spacing of their pushes
+  task automatic test_update_fill_aligned();
+    logic [3:0] vrf;
+    logic [31:0] prefix;
+    longint unsigned answer;
+    update_start();
+    set_full_rate();
+    mem_latency_mode = LATENCY_FIXED;
+    mem_latency_min = 100;
+    mem_latency_max = 100;
+    vrf = update_vrf(6);
+    update_add(vrf, ip(10, 70, 0, 0), 16);
+    for (int index = 0; index < 16; index++) update_add(vrf, ip(10, 71, index, 128), 25);
+    u_host.wait_commands();
+    update_region(vrf, ip(10, 70, 0, 0), 16, 7);
+    for (int index = 0; index < 16; index++) update_region(vrf, ip(10, 71, index, 0), 24);
+    update_traffic_on = 1;
+    update_run(1_000);
+    u_update_monitor.clear_statistics();
+    u_update_monitor.latency_check = 1;
+
+    for (int round = 0; round < 12; round++) begin
+      answer = cycle + 400;
+      for (int add = 0; add < 4; add++) begin
+        prefix = ip(10, 110 + round, add * 8, $urandom_range(255));
+        mem_read_due_once[update_table_beat(vrf, prefix)] = answer;
+        update_add(vrf, prefix, $urandom_range(25, 32));
+      end
+      u_host.wait_commands();
+      update_run($urandom_range(50, 150));
+    end
+    u_update_monitor.report("fill aligned");
+    print_publish_figure("update_fill_aligned");
+    u_update_monitor.latency_check = 0;
+    update_finish();
+  endtask
+
   function automatic void print_publish_figure(string title);
     int unsigned timed;
     longint      worst;
@@ -2683,6 +2721,7 @@
       "update_latency_40": test_update_latency(40);
       "update_latency_250": test_update_latency(250);
       "update_fill_overlap": test_update_fill_overlap();
+      "update_fill_aligned": test_update_fill_aligned();
       "update_throughput": test_update_throughput(STREAMS);
       "update_throughput_one": test_update_throughput(1);
       "update_model_u1": test_update_model_u1();

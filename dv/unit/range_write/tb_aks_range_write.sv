@@ -1701,6 +1701,53 @@ module tb_aks_range_write
   endtask
 
   // --------------------------------------------------------------------------
+  // Four group-creating adds at once, each one timed in turn
+  // --------------------------------------------------------------------------
+  task automatic test_fill_together(input int latency);
+    longint        total;
+    longint        overhead;
+    logic   [31:0] prefix   [4];
+    int            length   [4];
+    lat_min = latency;
+    lat_max = latency;
+    upd_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    cmd_gap_max = 0;
+    wait_quarantine_empty();
+    for (int timed = 0; timed < 4; timed++) begin
+      latency_end   = 0;
+      latency_start = 0;
+      latency_seq   = int'(next_seq) + timed;
+      for (int add = 0; add < 4; add++) begin
+        length[add] = $urandom_range(32, 25);
+        prefix[add] = 32'h7100_0000 + 32'(timed << 16) + 32'(add << 11) + 32'($urandom_range(255));
+        prefix[add] = prefix[add] & ('1 << (32 - length[add]));
+        if (add == timed) latency_beat = fl_beat(0, prefix[add][31:8]);
+        host_add(0, prefix[add], length[add], 24'($urandom));
+      end
+      wait_quiet();
+      total = latency_end - latency_start;
+      overhead = total - 3 * latency;
+      $display("add %0d of four at latency %0d: %0d cycles, %0d beyond three accesses", timed,
+               latency, total, overhead);
+      check(latency_end != 0, "pointer write B seen");
+      check(overhead + CONTROL_CYCLES <= LATENCY_TARGET_SLACK, $sformatf(
+            "update latency %0d beyond the memory accesses", overhead + CONTROL_CYCLES));
+      check_table("four fills at once");
+      for (int add = 0; add < 4; add++) host_delete(0, prefix[add], length[add]);
+      wait_quiet();
+      check_table("four fills removed");
+    end
+    lat_min = 3;
+    lat_max = 30;
+    upd_ready_pct = 90;
+    aw_ready_pct = 85;
+    w_ready_pct = 85;
+    cmd_gap_max = 6;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
@@ -1726,6 +1773,7 @@ module tb_aks_range_write
     test_hazard();
     test_latency(40);
     test_latency(250);
+    test_fill_together(100);
 
     lat_min = 40;
     lat_max = 250;
