@@ -44,6 +44,7 @@ DV_UPDATE_TESTS := \
   single:update_latency_250:118:sim \
   single:update_fill_overlap:146:sim \
   single:update_fill_aligned:147:sim \
+  single:update_group_queue_full:148:sim \
   single:update_random:119:sim \
   single:update_model_u1:120:sim \
   single:update_model_u2:121:sim \
@@ -74,6 +75,7 @@ DV_UPDATE_TESTS := \
   vrf:update_latency_250:218:sim \
   vrf:update_fill_overlap:246:sim \
   vrf:update_fill_aligned:247:sim \
+  vrf:update_group_queue_full:248:sim \
   vrf:update_random:219:sim \
   vrf:update_model_u1:220:sim \
   vrf:update_model_u2:221:sim \

@@ -1456,6 +1456,58 @@
     update_finish();
   endtask
 
+  // Every read ID of one port is taken by first-level reads, then keys whose
+  // first-level beat is on another port send their group reads to it, so the
+  // port's group queue fills and a re-issued request must wait for it
+  task automatic test_update_group_queue_full();
+    logic            [ 3:0] vrf;
+    logic            [31:0] dest;
+    int                     group;
+    int unsigned            port;
+    int unsigned            sent;
+    longint unsigned        start;
+    update_start();
+    set_full_rate();
+    vrf = update_vrf(2);
+    update_add(vrf, ip(10, 90, 0, 0), 16);
+    for (int index = 0; index < 32; index++) update_add(vrf, ip(10, 90, index * 8, 128), 25);
+    u_host.wait_commands();
+    port = $urandom_range(PORT_COUNT - 1);
+    update_result_watch_on = 0;
+    mem_r_hold[port] = 1;
+
+    // First-level reads alone until the port has no free ID
+    start = cycle;
+    while (u_update_monitor.reads_outstanding[port] < 256 && cycle - start < 20_000) begin
+      dest = ip(10, 90, $urandom_range(255), $urandom_range(255));
+      if (update_port(update_table_beat(vrf, dest)) != port) continue;
+      update_send(0, vrf, dest);
+      update_run(4);
+    end
+    update_run(200);
+    if (u_update_monitor.reads_outstanding[port] != 256) begin
+      tb_error($sformatf("%0d reads outstanding on port %0d", u_update_monitor.reads_outstanding[port], port));
+    end
+
+    // Group reads for the held port
+    sent = 0;
+    for (int index = 0; index < 4_096 && sent < 8; index++) begin
+      dest  = ip(10, 90, $urandom_range(31) * 8, $urandom_range(255));
+      group = update_group_of(vrf, dest);
+      if (group < 0 || update_port(update_table_beat(vrf, dest)) == port) continue;
+      if (update_port(update_group_beat(group, dest[7:0])) != port) continue;
+      update_send(0, vrf, dest);
+      sent++;
+    end
+    if (sent < 8) tb_error($sformatf("only %0d keys found with a group read on port %0d", sent, port));
+    update_run(2_000);
+    mem_r_hold[port] = 0;
+    update_result_watch_on = 1;
+    drain(100_000);
+    $display("FIGURE group_queue_full port=%0d group_keys=%0d", port, sent);
+    update_finish();
+  endtask
+
   // A delete of 10.1.0.0/16 with cover /8 fails halfway; an add of 10.0.0.0/12
   // behind it takes effect; the delete is sent again with the recomputed cover
   task automatic test_update_failed_delete();
@@ -2722,6 +2774,7 @@
       "update_latency_250": test_update_latency(250);
       "update_fill_overlap": test_update_fill_overlap();
       "update_fill_aligned": test_update_fill_aligned();
+      "update_group_queue_full": test_update_group_queue_full();
       "update_throughput": test_update_throughput(STREAMS);
       "update_throughput_one": test_update_throughput(1);
       "update_model_u1": test_update_model_u1();
