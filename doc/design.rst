@@ -303,13 +303,21 @@ section 7.5:
   group are read ahead of further first-level beats.
 * A length of 25 to 32 reads e. A group-creating add then takes the
   prefetched group, ends with NO_GROUP if the allocator reports none free,
-  writes the 32 fill beats blind, waits for their B responses, and only
-  then writes the pointer with a strobe on e's lane alone.
+  writes the 32 fill beats blind as eight quad operations, waits for their
+  B responses, and only then writes the pointer with a strobe on e's lane
+  alone.
 * A delete of length 25 to 32 with a cover of 24 or less reads all 32
   beats of the group and counts the entries deeper than 24 after the change.
   If none remain it reserves a quarantine entry, waits for the group's B
   responses, writes the cover into e, and after that B response passes the
   group to the epoch tracker.
+
+A quad operation covers group beats 4k to 4k + 3. The port fold takes beat
+bits [1:0] as its lowest chunk, so the four beats of a quad always sit on
+four different ports. A quad carries no beat data. It holds the base entry
+(e itself, or zero when e is invalid), the route entry, and the first and
+last entry of the route's range inside the group, and the context counts
+four writes in flight when it is granted.
 
 A context ends only when all its reads and writes have had responses. A
 finish arbiter takes one ending command per cycle, from a context or from
@@ -325,15 +333,21 @@ context number. The context counts the operation as issued from the cycle
 of its grant, so an operation in the beat stage always completes, even
 after its context has seen an error. From the beat stage a read passes a
 register slice into the read scheduler's update queue, and its beat, port,
-kind and lanes are written into a read table indexed by the read tag. Blind writes (fill,
-pointer and collapse) go from the beat stage straight into the write queue.
-A blind write yields the port to the modify stage in a cycle when both would
-push, and the arbiter grants nothing while the beat stage is held.
+kind and lanes are written into a read table indexed by the read tag.
+Blind writes (fill, pointer and collapse) go from the beat stage straight
+into the write queue. A quad is pushed into all four write queues in the
+same cycle. Each port's beat is the quad's beat with bits [1:0] set to the
+port XOR the port of beat 4k, and its data is formed after the beat stage
+by comparing each entry index with the route's range. A blind write yields
+its port to the modify stage in a cycle when both would push. A quad yields
+in every cycle in which the modify stage pushes, whatever the port. The
+arbiter grants nothing while the beat stage is held.
 
 Every operation needs room in the write queue of its beat's port (eight
-entries). The room check counts the operation held in the beat stage, and an
-update read reserves its place when it leaves the beat stage, so the modify
-stage never waits for the queue.
+entries), and a quad needs room in all four. The room check counts the
+operation held in the beat stage, a quad on every port, and an update read
+reserves its place when it leaves the beat stage, so the modify stage never
+waits for the queue.
 
 The modify stage (aks_rw_modify) takes one update response per cycle,
 round-robin over the four response lanes, and registers it. It applies the
@@ -371,8 +385,9 @@ tabled in the Aksu-LPM Interface Specification, section 8.2.
 A group-creating add is timed from the CMD_PUSH write to the B handshake of
 its pointer write. Its target is the latency of the read of e, plus the
 largest latency among the 32 fill writes, plus the latency of the pointer
-write, plus 64 cycles. The budget beyond those latencies is given below,
-counted from the later of the AW and W handshakes of the CMD_PUSH write.
+write, plus 64 cycles. The budget of a single add beyond those latencies is
+given below, counted from the later of the AW and W handshakes of the
+CMD_PUSH write.
 
 =============================================================  ======
 Step                                                           Cycles
@@ -387,30 +402,34 @@ ID table read, lane select and response register               2
 Modify stage lane arbitration and outcome register             2
 Report of e to the context                                     1
 Allocation from the prefetch register                          1
-32 fill beats granted, one per cycle                           32
+Eight fill quads granted, one per cycle                        8
 Beat stage, write queue and AW register of the last fill       3
 B register, count returned to the context                      1
 Write count seen at zero                                       1
 Beat arbitration, pointer write                                1
 Beat stage, write queue and AW register of the pointer write   3
-Grants lost to lookup reads and other contexts                 5
-Total                                                          61
+Grants lost to lookup reads, other contexts and modify pushes  5
+Total                                                          37
 =============================================================  ======
 
-Without contention the add takes 56 cycles beyond its memory latencies. A
+Without contention the add takes 32 cycles beyond its memory latencies. A
 cycle is lost when a lookup read takes the port arbiter ahead of the read of
 e, when the R register slice is still full with a lookup beat, when another
-context takes a beat grant, or when the beat stage yields its port to a
-modify-stage write. The worst case measured by make test is 60 cycles, in
-update_throughput_one on aks_lpm_vrf. The update_latency_40 and
-update_latency_250 tests measure 57 to 58 cycles in both builds.
+context takes a beat grant, or when the beat stage yields to a modify-stage
+write, which holds a quad whatever port the write takes. The worst case
+measured by make test is 35 cycles, in update_throughput on aks_lpm_vrf.
+The update_latency_40 and update_latency_250 tests measure 33 to 34 cycles
+in both builds.
 
-The beat arbiter is shared round-robin by the contexts. A second fill running
-in another context at the same time takes every other grant and adds up to
-32 cycles, which the budget does not cover. The update_fill_overlap test
-runs two and four group-creating adds at once and measures up to 95 cycles
-beyond the memory latencies, so the target is missed under that load (see
-dv/known_issues.txt).
+The beat arbiter is shared round-robin by the contexts, so fills that run at
+once share its grants. Of four fills started in the same cycle, the last to
+finish also waits for the 24 quads of the other three, which the 27 cycles
+of margin cover. The update_fill_aligned test answers the reads of e of four
+adds in the same cycle, so their fills start together, and measures at most
+56 cycles in both builds. The update_fill_overlap test pushes two and four
+adds back to back. Their CMD_PUSH writes reach the block 20 to 30 cycles
+apart, longer than a fill of eight grants, so their fills don't meet, and it
+measures at most 33 cycles in both builds.
 
 5 Groups and Epochs
 ===================
@@ -537,6 +556,8 @@ vector, the ID tables, the summary find-first and the range comparators are
 read through registered stages. Lookup responses pass a register slice per
 port between the read scheduler and the completion buffer (section 2.4). The beat operation that the range-write arbiter grants is
 registered before it fans out to the read table and the four write queues.
+The beats and data of a quad fill are formed from that register, with one
+8-bit range compare per entry.
 A context's visit list stores, with each group, the group's share of the
 port interleave, folded when the list is written. The port of a group read
 therefore needs no fold between the list head and the arbiter.

@@ -973,7 +973,7 @@ Update latency  Le + Lf + Lp + 64 cycles                      A group-creating a
                                                               held by a hazard or a full status FIFO.
 ==============  ============================================  ================================================
 
-The design budgets L + 12 cycles for a lookup and 61 cycles beyond the
+The design budgets L + 12 cycles for a lookup and 37 cycles beyond the
 memory latencies for a group-creating add. At one key per cycle with the
 memory latency above, about 520 slots are busy in aks_lpm_single and about
 260 per stream in aks_lpm_vrf with both streams loaded. One stream alone in

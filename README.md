@@ -122,8 +122,9 @@ make target that measured each.
 | The same, aks_lpm_vrf, one stream alone | 0.98 | 0.9985 to 0.9988 | `make test` (throughput_one) |
 | The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9987 | `make test` (update_throughput, update_throughput_one) |
 | Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 12 | `make test` (latency) |
-| Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 57 to 60 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
-| The same, two and four group-creating adds at once, single / vrf | 64 | 92 / 95, missed (known issue) | `make test` (update_fill_overlap) |
+| Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 33 to 35 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
+| The same, two and four group-creating adds pushed back to back, single / vrf | 64 | 33 / 33 | `make test` (update_fill_overlap) |
+| The same, four group-creating adds whose fills start in one cycle, single / vrf | 64 | 56 / 56 | `make test` (update_fill_aligned) |
 | Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +336 / +301 ps | `make synth` |
 | Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1266 / +1940 ps | `make pnr` |
 | The same, vrf | 0 ps | +1322 / +1941 ps | `make pnr` |
