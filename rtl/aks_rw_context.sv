@@ -79,6 +79,9 @@ module aks_rw_context
   logic          [   READ_SLOTS-1:0] slot_busy_d;
   logic          [WRITE_COUNT_W-1:0] writes_q;
   logic          [WRITE_COUNT_W-1:0] writes_d;
+  logic          [  OP_WRITES_W-1:0] granted_q;
+  logic          [  OP_WRITES_W-1:0] granted_d;
+  logic                              writes_zero;
   logic          [ DEEP_COUNT_W-1:0] deep_q;
   logic          [ DEEP_COUNT_W-1:0] deep_d;
   logic                              err_q;
@@ -382,7 +385,7 @@ module aks_rw_context
           end
         end
         if ((fl_done_q || err_q) && (visit_count_q == '0 || err_q) && reads_done
-            && writes_q == '0) begin
+            && writes_zero) begin
           visit_flush = 1'b1;
           if (err_q) begin
             code_d = ST_MEMORY_ERROR;
@@ -451,7 +454,7 @@ module aks_rw_context
       end
 
       CTX_FILL_WAIT: begin
-        if (writes_q == '0) begin
+        if (writes_zero) begin
           state_d = err_q ? CTX_FREE : CTX_POINTER;
         end
       end
@@ -463,7 +466,7 @@ module aks_rw_context
       end
 
       CTX_POINTER_WAIT: begin
-        if (writes_q == '0) begin
+        if (writes_zero) begin
           if (err_q) begin
             recheck_collapse_d = 1'b0;
             state_d            = CTX_RECHECK;
@@ -506,7 +509,7 @@ module aks_rw_context
         if (rsv_grant_i) begin
           rsv_held_d = 1'b1;
         end
-        if (rsv_held_q && writes_q == '0) begin
+        if (rsv_held_q && writes_zero) begin
           if (err_q) begin
             code_d  = ST_MEMORY_ERROR;
             state_d = CTX_DONE;
@@ -523,7 +526,7 @@ module aks_rw_context
       end
 
       CTX_COLLAPSE_WAIT: begin
-        if (writes_q == '0) begin
+        if (writes_zero) begin
           if (err_q) begin
             recheck_collapse_d = 1'b1;
             state_d            = CTX_RECHECK;
@@ -566,7 +569,7 @@ module aks_rw_context
 
       // A write error can still arrive here after the status was chosen
       CTX_DRAIN: begin
-        if (reads_done && writes_q == '0) begin
+        if (reads_done && writes_zero) begin
           if (err_q) begin
             code_d = ST_MEMORY_ERROR;
           end
@@ -593,7 +596,12 @@ module aks_rw_context
   logic                   first_report;
   logic [OP_WRITES_W-1:0] op_count;
 
-  assign op_count     = op_fire ? op_writes(op_o.write, op_o.quad) : '0;
+  // The grant arrives late in the cycle, so its writes are registered and
+  // added to the count one cycle later. No B can return that soon, and every
+  // wait for zero also checks the registered grant.
+  assign op_count     = op_writes(op_o.write, op_o.quad);
+  assign granted_d    = op_fire ? op_count : '0;
+  assign writes_zero  = (writes_q == '0) && (granted_q == '0);
 
   assign first_report = report_valid_i && (report_i.kind == RW_READ_FIRST);
   assign visit_push   = first_report && (report_i.visit.lanes != '0);
@@ -607,7 +615,7 @@ module aks_rw_context
       slot_busy_d[report_i.slot] = 1'b0;
     end
 
-    writes_d = writes_q + WRITE_COUNT_W'(op_count)
+    writes_d = writes_q + WRITE_COUNT_W'(granted_q)
                + WRITE_COUNT_W'(report_valid_i && report_i.written) - WRITE_COUNT_W'(b_count_i);
 
     deep_d = deep_q;
@@ -663,6 +671,7 @@ module aks_rw_context
       group_q            <= '0;
       slot_busy_q        <= '0;
       writes_q           <= '0;
+      granted_q          <= '0;
       deep_q             <= '0;
       err_q              <= 1'b0;
       changed_q          <= 1'b0;
@@ -685,6 +694,7 @@ module aks_rw_context
       group_q            <= group_d;
       slot_busy_q        <= slot_busy_d;
       writes_q           <= writes_d;
+      granted_q          <= granted_d;
       deep_q             <= deep_d;
       err_q              <= err_d;
       changed_q          <= changed_d;
@@ -759,12 +769,13 @@ module aks_rw_context
   `AKS_ASSERT(start_range_vrf_a, start_i |-> start_range_i.vrf == start_cmd_i.vrf)
   `AKS_ASSERT(report_for_busy_slot_a, report_valid_i |-> slot_busy_q[report_i.slot])
   `AKS_ASSERT_NEVER(write_count_underflow_a,
-                    WRITE_COUNT_W'(b_count_i) > writes_q + WRITE_COUNT_W'(report_valid_i))
+                    WRITE_COUNT_W'(b_count_i) > writes_q + WRITE_COUNT_W'(report_valid_i)
+                    + WRITE_COUNT_W'(granted_q))
   `AKS_ASSERT(write_response_busy_a, b_count_i != '0 |-> state_q != CTX_IDLE)
   `AKS_ASSERT(visit_reserved_a, visit_count_q + visit_rsv_q <= VISIT_COUNT_W'(VISIT_DEPTH))
   `AKS_ASSERT(visit_push_reserved_a, visit_push |-> visit_rsv_q != '0)
   `AKS_ASSERT_NEVER(visit_overflow_a, visit_push && visit_count_q == VISIT_COUNT_W'(VISIT_DEPTH))
-  `AKS_ASSERT(done_quiet_a, state_q == CTX_DONE |-> reads_done && writes_q == '0)
+  `AKS_ASSERT(done_quiet_a, state_q == CTX_DONE |-> reads_done && writes_zero)
   `AKS_ASSERT(done_reservation_a, state_q == CTX_DONE && quarantine_q |-> rsv_held_q)
   `AKS_ASSERT(rsv_request_hold_a, rsv_req_o && !rsv_grant_i |=> rsv_req_o)
   `AKS_ASSERT(take_only_available_a, take_grant_i |-> grp_avail_i && take_req_o)
@@ -772,7 +783,7 @@ module aks_rw_context
   `AKS_ASSERT(op_port_a, op_valid_o |-> op_o.port == port_of(op_o.beat))
   `AKS_ASSERT(quad_fill_only_a, op_valid_o && op_o.quad |-> state_q == CTX_FILL && op_o.write)
   `AKS_ASSERT(quad_aligned_a, op_valid_o && op_o.quad |-> op_o.beat[PORT_W-1:0] == '0)
-  `AKS_ASSERT(quad_counted_a, op_fire && op_o.quad |-> op_count == OP_WRITES_W'(QUAD_BEATS))
+  `AKS_ASSERT(quad_counted_a, op_valid_o && op_o.quad |-> op_count == OP_WRITES_W'(QUAD_BEATS))
   `AKS_ASSERT_KNOWN(state_known_a, state_q)
 
 endmodule
