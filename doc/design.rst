@@ -314,10 +314,11 @@ section 7.5:
 
 A quad operation covers group beats 4k to 4k + 3. The port fold takes beat
 bits [1:0] as its lowest chunk, so the four beats of a quad always sit on
-four different ports. A quad carries no beat data. It holds the base entry
+four different ports. A quad carries the group and beat 4k with the port of
+that beat, and no beat data. In place of the data it holds the base entry
 (e itself, or zero when e is invalid), the route entry, and the first and
-last entry of the route's range inside the group, and the context counts
-four writes in flight when it is granted.
+last entry of the route's range inside the group. The context counts four
+writes in flight when it is granted.
 
 A context ends only when all its reads and writes have had responses. A
 finish arbiter takes one ending command per cycle, from a context or from
@@ -415,21 +416,31 @@ Total                                                          37
 Without contention the add takes 32 cycles beyond its memory latencies. A
 cycle is lost when a lookup read takes the port arbiter ahead of the read of
 e, when the R register slice is still full with a lookup beat, when another
-context takes a beat grant, or when the beat stage yields to a modify-stage
-write, which holds a quad whatever port the write takes. The worst case
-measured by make test is 35 cycles, in update_throughput on aks_lpm_vrf.
-The update_latency_40 and update_latency_250 tests measure 33 to 34 cycles
-in both builds.
+context takes a beat grant, or when the beat stage is held for a
+modify-stage write. A quad is held by a modify-stage write to any port. The
+five cycles of the table are an allowance for these losses, not a bound.
+The worst case measured by make test is 35 cycles, in update_throughput on
+aks_lpm_vrf. The update_latency_40 and update_latency_250 tests measure 33
+to 34 cycles in both builds.
 
 The beat arbiter is shared round-robin by the contexts, so fills that run at
-once share its grants. Of four fills started in the same cycle, the last to
-finish also waits for the 24 quads of the other three, which the 27 cycles
-of margin cover. The update_fill_aligned test answers the reads of e of four
-adds in the same cycle, so their fills start together, and measures at most
-56 cycles in both builds. The update_fill_overlap test pushes two and four
-adds back to back. Their CMD_PUSH writes reach the block 20 to 30 cycles
-apart, longer than a fill of eight grants, so their fills don't meet, and it
-measures at most 33 cycles in both builds.
+once share its grants. Four reads of e answered in the same cycle pass the
+modify stage one per cycle, so their fills start within a few cycles of each
+other. The last to finish also waits for the 24 quads of the other three and
+up to three pointer grants, about 61 of the 64 cycles. The
+update_fill_aligned test answers the reads of e of four adds in the same
+cycle and measures at most 56 cycles in both builds. The update_fill_overlap
+test pushes two and four adds back to back at a fixed memory latency of 100
+cycles. Their CMD_PUSH writes reach the block 20 to 30 cycles apart, longer
+than a fill of eight grants, so at that latency their fills don't meet, and
+it measures at most 33 cycles in both builds.
+
+The budget does not bound an add whose fill runs while the other three
+contexts run range updates whose every read changes its beat. Their
+modify-stage writes can hold a quad in the beat stage for up to 24 cycles,
+and round robin then gives the fill one grant in four, so the add can take
+about 80 cycles beyond its memory latencies. This case is listed in
+dv/known_issues.txt.
 
 5 Groups and Epochs
 ===================
@@ -554,13 +565,19 @@ is driven from or captured into a register. The VALID and READY outputs and
 irq_o pass one AND gate with the synchronized reset on the way out. The done
 vector, the ID tables, the summary find-first and the range comparators are
 read through registered stages. Lookup responses pass a register slice per
-port between the read scheduler and the completion buffer (section 2.4). The beat operation that the range-write arbiter grants is
-registered before it fans out to the read table and the four write queues.
-The beats and data of a quad fill are formed from that register, with one
-8-bit range compare per entry.
-A context's visit list stores, with each group, the group's share of the
-port interleave, folded when the list is written. The port of a group read
-therefore needs no fold between the list head and the arbiter.
+port between the read scheduler and the completion buffer (section 2.4).
+
+The beat operation that the range-write arbiter grants is registered before
+it fans out to the read table and the four write queues. The beats and data
+of a quad fill are formed from that register, with two 8-bit compares per
+entry and a 2-bit XOR of the registered port per write queue. A context adds
+the writes of a granted operation to its write count one cycle after the
+grant, from a register, so the grant ends at that register and not in the
+count's adder. Every wait for a zero count also checks the register. A
+context's visit list stores, with each group, the group's share of the port
+interleave, folded when the list is written. The port of a group read, and
+of a fill quad, therefore needs no fold between the context and the
+arbiter.
 
 9 Reset
 =======

@@ -57,7 +57,7 @@ No.  Failing case                                    Severity         Fix       
 10   The update target used one latency for every    Target           Latency is counted per access, and the        update_latency_40, update_latency_250
      access, but each of the 32 fill writes draws    unverifiable     target is the read of e, plus the slowest     and update_throughput, which check every
      its own. At a mean of 145 cycles most adds                       fill, plus the pointer write, plus 64         group-creating add
-     would miss three round trips plus 64, and at                     cycles, with the fill budgeted at 32 cycles.
+     would miss three round trips plus 64, and at                     cycles.
      250 none would meet it.
 11   Slot occupancy was taken as 450 and 230 per     Target at risk   Figures corrected to 520 and 260. The done    throughput and update_throughput in both
      stream, where a queueing model gives 520 and                     check reads one slot ahead.                   builds, throughput_one and
@@ -105,4 +105,36 @@ No.  Failing case                                    Severity         Fix       
      takes as a failure. A collapse write that
      returns SLVERR after being applied does the
      same.
+===  ==============================================  ===============  ============================================  ========================================
+
+3 Quad Fill
+===========
+
+Fills of concurrent group-creating adds were found to miss the update
+latency target in update_fill_overlap, and the fill was changed to quad
+operations (Aksu-LPM Microarchitecture, section 4.3). The change was then
+reviewed against the requirements and the changed sections of the
+microarchitecture by working concrete cases through it. The review's
+fault, and the fault that led to the change, are listed in the table below.
+The address fold, a quad beside modify-stage and blind writes, the room
+check, the deadlock rule, fill-before-publish, the write and B accounting,
+a fill write error and reset in mid-quad were worked and hold.
+
+===  ==============================================  ===============  ============================================  ========================================
+No.  Failing case                                    Severity         Fix                                           Covered by
+===  ==============================================  ===============  ============================================  ========================================
+15   Two or four group-creating adds in different    Target missed    A fill is granted as eight quad operations,   update_fill_aligned, update_fill_overlap
+     first-level beats run their fills at once. The                   each pushed into all four write queues in     and unit_range_write
+     beat arbiter grants one operation per cycle,                     one cycle, one beat per port.
+     so each fill of 32 beats takes up to 128
+     cycles, and the adds measured 92 and 95
+     cycles beyond their memory latencies.
+16   Contexts 1 to 3 run range updates whose every   Target missed    None yet. Priority for fill and pointer       Not covered, listed in
+     read changes its beat, with eight reads each                     writes in the beat arbiter, and a second      dv/known_issues.txt (fill_contention)
+     outstanding. Their 24 responses reach the                        push port on each write queue in place of
+     modify stage one per cycle and hold context                      the yield, would bound it.
+     0's first fill quad in the beat stage for 24
+     cycles, and round robin then grants its other
+     quads one cycle in four. The add takes about
+     80 cycles beyond its memory latencies.
 ===  ==============================================  ===============  ============================================  ========================================

@@ -125,7 +125,7 @@ make target that measured each.
 | Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 33 to 35 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
 | The same, two and four group-creating adds pushed back to back, single / vrf | 64 | 33 / 33 | `make test` (update_fill_overlap) |
 | The same, four group-creating adds whose fills start in one cycle, single / vrf | 64 | 56 / 56 | `make test` (update_fill_aligned) |
-| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +135 / +76 ps | `make synth` |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +347 / +264 ps | `make synth` |
 | Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1266 / +1940 ps | `make pnr` |
 | The same, vrf | 0 ps | +1322 / +1941 ps | `make pnr` |
 | Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +49.5 / +18.5 ps | `make pnr` |
