@@ -805,8 +805,10 @@ The following were run on that RTL, each to a pass:
   each routed netlist with its RTL, and static_group and the reset from X on
   each synthesized netlist.
 * make equiv-synth: the equivalence of each synthesized netlist with its RTL.
-* make model: the Murphi models of the update protocol.
 * make exhaustion-full: group exhaustion at 65,536 groups.
+
+make model, which checks the Murphi models of the update protocol rather
+than the RTL, passed on the models as released.
 
 The following were not run or not checked:
 
@@ -819,5 +821,8 @@ The following were not run or not checked:
 * The equivalence checks run with the checker's control-signal rule off,
   because the platform's flip-flops with asynchronous reset have only an
   inverted output (tools/README.rst).
-* Formal proofs cover the units and sizes listed in dv/formal/README.rst;
-  the rest is checked in simulation.
+* Formal proofs cover the units and sizes listed in dv/formal/README.rst.
+  The rest is checked in simulation.
+* A fill held behind range updates of the other three contexts can miss the
+  update latency target (section 4.5). The case was worked through the
+  design, and no test runs it.

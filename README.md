@@ -126,20 +126,25 @@ make target that measured each.
 | The same, two and four group-creating adds pushed back to back, single / vrf | 64 | 33 / 33 | `make test` (update_fill_overlap) |
 | The same, four group-creating adds whose fills start in one cycle, single / vrf | 64 | 56 / 56 | `make test` (update_fill_aligned) |
 | Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +347 / +264 ps | `make synth` |
-| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1266 / +1940 ps | `make pnr` |
-| The same, vrf | 0 ps | +1322 / +1941 ps | `make pnr` |
-| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +49.5 / +18.5 ps | `make pnr` |
-| The same, vrf | 0 ps | +59.7 / +18.0 ps | `make pnr` |
+| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1316 / +1965 ps | `make pnr` |
+| The same, vrf | 0 ps | +1323 / +1963 ps | `make pnr` |
+| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +65.7 / +22.7 ps | `make pnr` |
+| The same, vrf | 0 ps | +60.3 / +19.7 ps | `make pnr` |
 | Unrouted nets and router DRC violations, single / vrf | 0 | 0 and 0 / 0 and 0 | `make pnr` |
-| Standard cells after routing, single / vrf | | 224,009 / 233,417 | `make pnr` |
-| Standard-cell area, single / vrf | | 31,191 / 32,548 µm² | `make pnr` |
+| Standard cells after routing, single / vrf | | 224,807 / 233,595 | `make pnr` |
+| Standard-cell area, single / vrf | | 31,196 / 32,510 µm² | `make pnr` |
 | Macros, each top | | 14 (6,445 µm²) | `make pnr` |
-| Core utilization, single / vrf | | 49.0% / 49.2% | `make pnr` |
-| Routed wire length, single / vrf | | 1.21 m / 1.25 m | `make pnr` |
+| Core utilization, single / vrf | | 49.1% / 49.3% | `make pnr` |
+| Routed wire length, single / vrf | | 1.20 m / 1.24 m | `make pnr` |
 | Routed netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make pnr` |
 | static_group and reset from X on the synthesized netlist, single / vrf | pass | pass / pass | `make pnr` |
 | Line / branch coverage of the RTL | 90% | 98.7% / 96.9% | `make coverage` |
 | Mutants killed, of 30 | 28, at most two waived | 28 killed, 2 waived | `make mutants` |
+
+The update latency target is not met in one case that was worked through
+the design and is not yet tested: a fill that runs while the other three
+contexts run range updates whose every read changes its beat (fill_contention
+in dv/known_issues.txt).
 
 ## Known issues
 
