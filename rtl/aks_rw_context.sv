@@ -768,9 +768,9 @@ module aks_rw_context
   `AKS_ASSERT(start_when_idle_a, start_i |-> state_q == CTX_IDLE)
   `AKS_ASSERT(start_range_vrf_a, start_i |-> start_range_i.vrf == start_cmd_i.vrf)
   `AKS_ASSERT(report_for_busy_slot_a, report_valid_i |-> slot_busy_q[report_i.slot])
-  `AKS_ASSERT_NEVER(write_count_underflow_a,
-                    WRITE_COUNT_W'(b_count_i) > writes_q + WRITE_COUNT_W'(report_valid_i)
-                    + WRITE_COUNT_W'(granted_q))
+  `AKS_ASSERT_NEVER(
+      write_count_underflow_a,
+      WRITE_COUNT_W'(b_count_i) > writes_q + WRITE_COUNT_W'(report_valid_i) + WRITE_COUNT_W'(granted_q))
   `AKS_ASSERT(write_response_busy_a, b_count_i != '0 |-> state_q != CTX_IDLE)
   `AKS_ASSERT(visit_reserved_a, visit_count_q + visit_rsv_q <= VISIT_COUNT_W'(VISIT_DEPTH))
   `AKS_ASSERT(visit_push_reserved_a, visit_push |-> visit_rsv_q != '0)

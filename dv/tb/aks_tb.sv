@@ -511,13 +511,15 @@ module aks_tb;
     assert property (@(posedge clk) disable iff (!rst_n)
                      arvalid[port] |-> !arlock[port] && arcache[port] == 4'b0011 &&
                      arprot[port] == 3'd0 && arqos[port] == 4'd0)
-    else tb_error($sformatf("port %0d: AR lock, cache, prot or qos differs from the interface", port));
+    else
+      tb_error($sformatf("port %0d: AR lock, cache, prot or qos differs from the interface", port));
 
     aw_attributes :
     assert property (@(posedge clk) disable iff (!rst_n)
                      awvalid[port] |-> !awlock[port] && awcache[port] == 4'b0011 &&
                      awprot[port] == 3'd0 && awqos[port] == 4'd0)
-    else tb_error($sformatf("port %0d: AW lock, cache, prot or qos differs from the interface", port));
+    else
+      tb_error($sformatf("port %0d: AW lock, cache, prot or qos differs from the interface", port));
   end
 
   // --------------------------------------------------------------------------
@@ -570,7 +572,13 @@ module aks_tb;
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
     void'($value$plusargs("ERROR_LIMIT=%d", error_limit));
     tb_note($sformatf(
-            "test %s, build %s, %0d stream(s), %0d VRF(s), %0d groups", test_name, BUILD_NAME, STREAMS, VRFS, GROUPS));
+            "test %s, build %s, %0d stream(s), %0d VRF(s), %0d groups",
+            test_name,
+            BUILD_NAME,
+            STREAMS,
+            VRFS,
+            GROUPS
+            ));
     test_ready = 1;
     #1;
     if (!test_claimed) begin

@@ -162,7 +162,10 @@ module aks_tb_axi_mem
     group_end   = group_start + (longint'(mem_group_count) << 10);
     if (!((address >= table_start && address < table_end) || (address >= group_start && address < group_end))) begin
       tb_error($sformatf(
-               "port %0d: %s of 0x%09h outside the table and group regions", port, is_write ? "write" : "read", address
+               "port %0d: %s of 0x%09h outside the table and group regions",
+               port,
+               is_write ? "write" : "read",
+               address
                ));
     end
   endfunction
@@ -222,7 +225,9 @@ module aks_tb_axi_mem
 
     // An ID is reused only after the R beat of its earlier read was taken
     if (arvalid_i[port] && arready_o[port] && read_outstanding[port][arid_i[port]]) begin
-      tb_error($sformatf("port %0d: AR with ID %0d while a read with that ID is outstanding", port, arid_i[port]));
+      tb_error(
+          $sformatf(
+          "port %0d: AR with ID %0d while a read with that ID is outstanding", port, arid_i[port]));
     end
 
     // Read data
@@ -237,7 +242,9 @@ module aks_tb_axi_mem
         rresp_o[port] <= access.resp;
         rlast_o[port] <= 1'b1;
         // Error data is random so that a block using it is caught
-        rdata_o[port] <= access.resp == AXI_RESP_OKAY ? mem_store.read_beat(access.beat) : {8{$urandom()}};
+        rdata_o[port] <= access.resp == AXI_RESP_OKAY ? mem_store.read_beat(
+            access.beat
+        ) : {8{$urandom()}};
         latency = int'(cycle + 1 - access.start_cycle);
         mem_read_latency_sum += latency;
         if (latency > mem_read_latency_max) mem_read_latency_max = latency;
@@ -283,7 +290,8 @@ module aks_tb_axi_mem
         mem_read_delay_once.delete(access.beat);
       end
       if (mem_read_due_once.exists(access.beat)) begin
-        if (mem_read_due_once[access.beat] > cycle) access.due_cycle = mem_read_due_once[access.beat];
+        if (mem_read_due_once[access.beat] > cycle)
+          access.due_cycle = mem_read_due_once[access.beat];
         mem_read_due_once.delete(access.beat);
       end
       if (access.due_cycle <= read_last_due[port][access.id]) begin
@@ -324,7 +332,9 @@ module aks_tb_axi_mem
       access.strobe = data_beat.strobe;
 
       // Two writes outstanding on one beat never share a strobe
-      if (write_pending.exists(access.beat) && (write_pending[access.beat] & access.strobe) != 0) begin
+      if (write_pending.exists(
+              access.beat
+          ) && (write_pending[access.beat] & access.strobe) != 0) begin
         tb_error($sformatf(
                  "port %0d: write of beat 0x%0h overlaps the strobes 0x%08h of a write still outstanding",
                  port,

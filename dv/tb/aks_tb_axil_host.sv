@@ -182,7 +182,8 @@ module aks_tb_axil_host
     aks_tb_host_api::write(address, data, resp, strobe);
   endtask
 
-  task automatic read(input logic [11:0] address, output logic [31:0] data, output logic [1:0] resp);
+  task automatic read(input logic [11:0] address, output logic [31:0] data,
+                      output logic [1:0] resp);
     aks_tb_host_api::read(address, data, resp);
   endtask
 
@@ -194,7 +195,8 @@ module aks_tb_axil_host
     aks_tb_host_api::read_ok(address, data);
   endtask
 
-  task automatic expect_register(input logic [11:0] address, input logic [31:0] expected, input string name);
+  task automatic expect_register(input logic [11:0] address, input logic [31:0] expected,
+                                 input string name);
     aks_tb_host_api::expect_register(address, expected, name);
   endtask
 
@@ -215,7 +217,8 @@ module aks_tb_axil_host
     aks_tb_host_api::add_route(route);
   endtask
 
-  task automatic delete_route(input logic [3:0] vrf, input logic [31:0] prefix, input int unsigned length);
+  task automatic delete_route(input logic [3:0] vrf, input logic [31:0] prefix,
+                              input int unsigned length);
     aks_tb_host_api::delete_route(vrf, prefix, length);
   endtask
 

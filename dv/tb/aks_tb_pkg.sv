@@ -90,15 +90,25 @@ package aks_tb_pkg;
   endfunction
 
   function automatic string address_text(logic [31:0] address);
-    return $sformatf("%0d.%0d.%0d.%0d", address[31:24], address[23:16], address[15:8], address[7:0]);
+    return
+        $sformatf("%0d.%0d.%0d.%0d", address[31:24], address[23:16], address[15:8], address[7:0]);
   endfunction
 
   function automatic string route_text(route_t route);
-    return $sformatf("vrf %0d %s/%0d nh 0x%06h", route.vrf, address_text(route.prefix), route.length, route.next_hop);
+    return $sformatf(
+        "vrf %0d %s/%0d nh 0x%06h",
+        route.vrf,
+        address_text(
+            route.prefix
+        ),
+        route.length,
+        route.next_hop
+    );
   endfunction
 
   function automatic string outcome_text(outcome_t outcome);
-    return $sformatf("%s len %0d nh 0x%06h", outcome.status.name(), outcome.length, outcome.next_hop);
+    return
+        $sformatf("%s len %0d nh 0x%06h", outcome.status.name(), outcome.length, outcome.next_hop);
   endfunction
 
   // --------------------------------------------------------------------------

@@ -284,7 +284,8 @@ module aks_tb_update_monitor
       end
     end
     if (found < 0) begin
-      tb_error($sformatf("pointer write to vrf %0d entry 0x%06h without a group-creating add", vrf, index));
+      tb_error($sformatf(
+               "pointer write to vrf %0d entry 0x%06h without a group-creating add", vrf, index));
       return;
     end
     creates[found].published = 1;
@@ -310,7 +311,8 @@ module aks_tb_update_monitor
       if (fills[position].first_valid - fills[position].aw_cycle > record.fill_latency) begin
         record.fill_latency = int'(fills[position].first_valid - fills[position].aw_cycle);
       end
-      if (fills[position].issue_cycle < first_fill_issue) first_fill_issue = fills[position].issue_cycle;
+      if (fills[position].issue_cycle < first_fill_issue)
+        first_fill_issue = fills[position].issue_cycle;
       if (fills[position].aw_cycle < creates[found].push_cycle) begin
         tb_error($sformatf(
                  "group %0d published with a fill write of beat %0d issued before the add was pushed",
@@ -328,7 +330,10 @@ module aks_tb_update_monitor
       end
       if (fills[position].resp != AXI_RESP_OKAY) begin
         tb_error($sformatf(
-                 "group %0d published although its fill of beat %0d failed", record.group, fills[position].beat[4:0]));
+                 "group %0d published although its fill of beat %0d failed",
+                 record.group,
+                 fills[position].beat[4:0]
+                 ));
       end
       if (fills[position].b_cycle >= pointer.issue_cycle) begin
         tb_error($sformatf(
@@ -342,11 +347,16 @@ module aks_tb_update_monitor
     end
     if (fills.size() != GROUP_BEATS) begin
       tb_error($sformatf(
-               "group %0d published after %0d fill writes, expected %0d", record.group, fills.size(), GROUP_BEATS));
+               "group %0d published after %0d fill writes, expected %0d",
+               record.group,
+               fills.size(),
+               GROUP_BEATS
+               ));
     end
     foreach (beat_seen[beat_index]) begin
       if (!beat_seen[beat_index]) begin
-        tb_error($sformatf("group %0d published without a fill of beat %0d", record.group, beat_index));
+        tb_error($sformatf(
+                 "group %0d published without a fill of beat %0d", record.group, beat_index));
         break;
       end
     end
@@ -362,13 +372,16 @@ module aks_tb_update_monitor
       end
     end
     if (candidates.size() == 0) begin
-      tb_error($sformatf("group %0d published with no read of entry 0x%06h after the push", record.group, index));
+      tb_error(
+          $sformatf(
+          "group %0d published with no read of entry 0x%06h after the push", record.group, index));
       record.read_latency = 0;
       record.exact = 0;
     end else begin
       record.read_latency = candidates[0].latency;
       foreach (candidates[position]) begin
-        if (candidates[position].latency < record.read_latency) record.read_latency = candidates[position].latency;
+        if (candidates[position].latency < record.read_latency)
+          record.read_latency = candidates[position].latency;
       end
       if (candidates.size() > 1) record.exact = 0;
     end
@@ -411,7 +424,8 @@ module aks_tb_update_monitor
       for (int lane = 0; lane < LANE_COUNT; lane++) begin
         entry = write.data[lane*32+:32];
         if (write.strobe[lane*4+:4] != 4'h0 && write.strobe[lane*4+:4] != 4'hF) begin
-          tb_error($sformatf("write of table beat 0x%07h strobes part of lane %0d", write.beat, lane));
+          tb_error($sformatf("write of table beat 0x%07h strobes part of lane %0d", write.beat, lane
+                   ));
         end
         if (write.strobe[lane*4+:4] == 4'hF && entry[31:30] == 2'b11) publish(write, lane);
       end
@@ -450,7 +464,8 @@ module aks_tb_update_monitor
   // --------------------------------------------------------------------------
   // Commands seen on the control port
   // --------------------------------------------------------------------------
-  function automatic void control_write(logic [11:0] address, logic [31:0] data, longint unsigned accepted);
+  function automatic void control_write(logic [11:0] address, logic [31:0] data,
+                                        longint unsigned accepted);
     push_t push;
     case (address)
       REG_TABLE_BASE: table_base = data[3:0];
@@ -585,7 +600,9 @@ module aks_tb_update_monitor
         // Read requests
         if (arvalid_i[port] && arready_i[port]) begin
           if (reads[port][arid_i[port]].open) begin
-            tb_error($sformatf("port %0d: ARID %0d reused before the R of its earlier read", port, arid_i[port]));
+            tb_error(
+                $sformatf(
+                "port %0d: ARID %0d reused before the R of its earlier read", port, arid_i[port]));
           end else begin
             reads_outstanding[port]++;
           end
@@ -593,7 +610,8 @@ module aks_tb_update_monitor
           reads[port][arid_i[port]].beat = longint'(araddr_i[port]) >> 5;
           reads[port][arid_i[port]].ar_cycle = cycle_count;
           reads[port][arid_i[port]].first_valid = 0;
-          if (watch_count.exists(longint'(araddr_i[port]) >> 5)) beat_ar_count[longint'(araddr_i[port])>>5]++;
+          if (watch_count.exists(longint'(araddr_i[port]) >> 5))
+            beat_ar_count[longint'(araddr_i[port])>>5]++;
           if (reads_outstanding[port] > reads_outstanding_max[port]) begin
             reads_outstanding_max[port] = reads_outstanding[port];
           end
@@ -610,7 +628,8 @@ module aks_tb_update_monitor
         end
         if (bvalid_i[port] && bready_i[port]) begin
           if (b_wait[port][bid_i[port]].size() == 0) begin
-            tb_error($sformatf("port %0d: B with ID %0d and no write outstanding", port, bid_i[port]));
+            tb_error($sformatf("port %0d: B with ID %0d and no write outstanding", port, bid_i[port]
+                     ));
           end else begin
             write = b_wait[port][bid_i[port]].pop_front();
             write.b_cycle = cycle_count;
@@ -620,7 +639,8 @@ module aks_tb_update_monitor
         end
 
         // Write address and data, paired in order
-        if (awvalid_i[port] && !(prev_awvalid[port] && !prev_awready[port])) aw_issue[port] = cycle_count;
+        if (awvalid_i[port] && !(prev_awvalid[port] && !prev_awready[port]))
+          aw_issue[port] = cycle_count;
         if (awvalid_i[port] && awready_i[port]) begin
           write.port = port;
           write.beat = longint'(awaddr_i[port]) >> 5;
@@ -657,7 +677,8 @@ module aks_tb_update_monitor
       end
       if (axil_bvalid_i && axil_bready_i) begin
         if (axil_bresp_i == AXI_RESP_OKAY) begin
-          control_write(lite_aw_addr, lite_w_data, lite_aw_cycle > lite_w_cycle ? lite_aw_cycle : lite_w_cycle);
+          control_write(lite_aw_addr, lite_w_data,
+                        lite_aw_cycle > lite_w_cycle ? lite_aw_cycle : lite_w_cycle);
         end else if (lite_aw_addr == REG_CMD_PUSH) begin
           pushes_refused++;
         end
@@ -673,8 +694,9 @@ module aks_tb_update_monitor
           strict_result(stream, res_tdata_i[stream]);
         end
         if (key_tvalid_i[stream] && key_tready_i[stream]) begin
-          pending.key   = key_tdata_i[stream];
-          pending.floor = strict_floor(scoreboard.table_of(key_tdata_i[stream]), key_tdata_i[stream][31:0]);
+          pending.key = key_tdata_i[stream];
+          pending.floor =
+              strict_floor(scoreboard.table_of(key_tdata_i[stream]), key_tdata_i[stream][31:0]);
           strict_pending[stream].push_back(pending);
         end
       end
@@ -715,10 +737,11 @@ module aks_tb_update_monitor
                                                    publish_log[index].pointer_latency);
       end
     end
-    $display("[%0d] %s: %0d group-creating adds timed (%0d not timed), longest %0d cycles,", cycle, title, timed,
-             publish_ambiguous, worst_elapsed);
-    $display("[%0d] %s: at most %0d cycles beyond the memory latencies (target %0d), least margin %0d", cycle, title,
-             worst_over, PUBLISH_SLACK, timed > 0 ? least_margin : 0);
+    $display("[%0d] %s: %0d group-creating adds timed (%0d not timed), longest %0d cycles,", cycle,
+             title, timed, publish_ambiguous, worst_elapsed);
+    $display(
+        "[%0d] %s: at most %0d cycles beyond the memory latencies (target %0d), least margin %0d",
+        cycle, title, worst_over, PUBLISH_SLACK, timed > 0 ? least_margin : 0);
   endfunction
 
 endmodule
