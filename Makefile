@@ -1,110 +1,77 @@
 # ============================================================================
 # Makefile
-# Lint, tests, elaboration, synthesis, layout and models of Aksu-LPM
+# Lint, tests, elaboration, synthesis and layout of the Aksu blocks
 # ============================================================================
 
 AKS_ROOT := $(CURDIR)
 export AKS_ROOT
 
 BUILD  ?= build
-BUILDS := single vrf
 JOBS   ?= $(shell nproc)
 
-.PHONY: all ci lint test elab synth pnr model mutants exhaustion-full clean
+# ----------------------------------------------------------------------------
+# Blocks
+# ----------------------------------------------------------------------------
+# Each block's makefile, dv/<block>/<block>.mk, adds its builds to BUILDS and
+# defines the block's targets lint-<block>, test-runs-<block>,
+# test-checks-<block>, elab-<block>, coverage-<block>, formal-<block> and
+# mutants-<block>, and test_summary_<block> for the joint test summary. Each
+# build names its block, top, file list and constraints:
+# build_block_<build>, build_top_<build>, build_files_<build> and
+# build_sdc_<build>. Build names are unique across blocks.
+BLOCKS := lpm
+BUILDS :=
+
+include tools/sim.mk
+include dv/common/dv.mk
+include $(foreach block,$(BLOCKS),dv/$(block)/$(block).mk)
+
+.PHONY: all ci lint test elab coverage formal mutants clean
+.PHONY: $(foreach target,lint test test-runs test-checks elab coverage formal mutants, \
+          $(addprefix $(target)-,$(BLOCKS)))
 all: ci
 ci: lint test elab coverage formal mutants
+
+lint: $(addprefix lint-,$(BLOCKS))
+elab: $(addprefix elab-,$(BLOCKS))
+coverage: $(addprefix coverage-,$(BLOCKS))
+formal: $(addprefix formal-,$(BLOCKS))
+mutants: $(addprefix mutants-,$(BLOCKS))
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped build
 # ----------------------------------------------------------------------------
-LINT_WAIVERS := rtl/lint/waivers.vlt
-
-lint: $(addprefix lint-,$(BUILDS))
+# Waivers of rtl/common apply to every block, and each block adds its own
+LINT_WAIVERS := rtl/common/lint/waivers.vlt
 
 lint-%:
-	@mkdir -p $(BUILD)/lint
-	verilator --lint-only -Wall --top-module aks_lpm_$* $(LINT_WAIVERS) -f rtl/aks_lpm_$*.f
-	slang --quiet --top aks_lpm_$* -f rtl/aks_lpm_$*.f
+	verilator --lint-only -Wall --top-module $(build_top_$*) $(LINT_WAIVERS) \
+	  $(lint_waivers_$(build_block_$*)) -f $(build_files_$*)
+	slang --quiet --top $(build_top_$*) -f $(build_files_$*)
 
 # ----------------------------------------------------------------------------
-# Simulator, tests, synthesis and elaboration
+# Tests of every block, with one summary
 # ----------------------------------------------------------------------------
-include tools/sim.mk
+# A block's runs never stop make; the summary prints one line per run of every
+# block and the final line "N passed, N failed". Checks that stand alone, such
+# as the macro build's test, fail on their own.
+.PHONY: test-summary
+test: test-summary $(addprefix test-checks-,$(BLOCKS))
+
+test-summary: $(addprefix test-runs-,$(BLOCKS))
+	@python3 $(DV_SUMMARY) $(foreach block,$(BLOCKS),$(test_summary_$(block)))
+
+# ----------------------------------------------------------------------------
+# Synthesis, layout and sign-off of every build
+# ----------------------------------------------------------------------------
 include tools/synth.mk
 include tools/layout.mk
 include tools/signoff.mk
-include dv/dv.mk
-include dv/gls/gls.mk
-include dv/coverage.mk
-include dv/formal/formal.mk
 
-# ----------------------------------------------------------------------------
-# Unit testbenches, reported with the top-level tests
-# ----------------------------------------------------------------------------
-# build:test:seed:simulator; the build names the stream count of the unit
-UNIT_TESTS := \
-  single:unit_cpl_buf:1:sim \
-  vrf:unit_cpl_buf:2:sim \
-  single:unit_range_write:1:sim
-
-unit_files_unit_cpl_buf     := dv/unit/cpl_buf/files.f
-unit_top_unit_cpl_buf       := tb_aks_cpl_buf
-unit_files_unit_range_write := dv/unit/range_write/files.f
-unit_top_unit_range_write   := tb_aks_range_write
-unit_define_single          := +define+AKS_TB_STREAM_COUNT=1
-unit_define_vrf             := +define+AKS_TB_STREAM_COUNT=2
-
-define unit_run_rule
-$(DV_RUNS)/$(call dv_stem,$(1)).rc:
-	@mkdir -p $(DV_RUNS)/$(call dv_stem,$(1))
-	@echo "test $(call dv_stem,$(1))"
-	@cd $(DV_RUNS)/$(call dv_stem,$(1)) && timeout $(DV_TIMEOUT) \
-	  $(SIM_RUN) -f $(AKS_ROOT)/rtl/aks_lpm_single.f -f $(AKS_ROOT)/$(unit_files_$(call dv_field,2,$(1))) \
-	  $(unit_define_$(call dv_field,1,$(1))) $(SIM_TOP) $(unit_top_$(call dv_field,2,$(1))) \
-	  $(SIM_SEED) $(call dv_field,3,$(1)) > $(abspath $(DV_RUNS))/$(call dv_stem,$(1)).log 2>&1; \
-	  echo $$$$? > $(abspath $(DV_RUNS))/$(call dv_stem,$(1)).rc
-endef
-
-$(foreach test,$(UNIT_TESTS),$(eval $(call unit_run_rule,$(test))))
-
-UNIT_RC_FILES := $(foreach test,$(UNIT_TESTS),$(DV_RUNS)/$(call dv_stem,$(test)).rc)
-DV_TESTS      += $(UNIT_TESTS)
-.PHONY: $(UNIT_RC_FILES)
-dv-test: $(UNIT_RC_FILES)
-
-# The RTL of the macro build, with the macro models, through static_group
-test: macro-test
-
-# ----------------------------------------------------------------------------
-# Group exhaustion at the full 65,536 groups, outside CI for its length
-# ----------------------------------------------------------------------------
-DV_LONG_TESTS := single:update_exhaustion_full:150:sim
-$(foreach test,$(DV_LONG_TESTS),$(eval $(call dv_run_rule,$(test))))
-
-exhaustion-full: check-sim-single-update_exhaustion_full-150
-
-# ----------------------------------------------------------------------------
-# One test that fails make when it fails, for the mutants
-# ----------------------------------------------------------------------------
-check-%: $(DV_RUNS)/%.rc
-	@rc=$$(cat $<); test "$$rc" = 0 && grep -q "TEST PASSED" $(DV_RUNS)/$*.log || \
-	  { echo "$* failed with status $$rc"; exit 1; }
-
-mutants:
-	BUILD=$(BUILD) bash dv/mutants/run.sh
-
-# ----------------------------------------------------------------------------
-# Release sign-off of both tops, outside CI
-# ----------------------------------------------------------------------------
-# Layout, equivalence of the routed netlists, and the synthesized netlists in
-# the simulator: one top-level test, and reset from X
+# Release sign-off, outside CI: layout, equivalence of the routed netlists,
+# and each block's tests of its synthesized netlists (gate-test, gate-reset)
+.PHONY: pnr
 pnr: layout equiv-routed gate-test gate-reset
-
-# ----------------------------------------------------------------------------
-# Protocol models, outside CI
-# ----------------------------------------------------------------------------
-model:
-	sh dv/murphi/run.sh $(BUILD)/murphi
 
 clean:
 	rm -rf $(BUILD)

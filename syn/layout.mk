@@ -1,6 +1,6 @@
 # ============================================================================
 # layout.mk
-# OpenROAD-flow-scripts configuration for either top on ASAP7
+# OpenROAD-flow-scripts configuration for every top on ASAP7
 # ============================================================================
 
 LAYOUT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
@@ -8,14 +8,18 @@ LAYOUT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
-# LAYOUT_TOP names the top (aks_lpm_single or aks_lpm_vrf), and
-# SYNTH_NETLIST_FILES its gate netlist from synthesis
+# LAYOUT_TOP names the top (aks_lpm_single, for example), LAYOUT_SDC the
+# constraints of its block, and SYNTH_NETLIST_FILES its gate netlist from
+# synthesis
 export PLATFORM    = asap7
 export DESIGN_NAME = $(LAYOUT_TOP)
-export SDC_FILE    = $(LAYOUT_DIR)/aks_lpm.sdc
+export SDC_FILE    = $(LAYOUT_SDC)
 
 ifeq ($(strip $(LAYOUT_TOP)),)
   $(error LAYOUT_TOP is not set)
+endif
+ifeq ($(strip $(LAYOUT_SDC)),)
+  $(error LAYOUT_SDC is not set)
 endif
 
 # ----------------------------------------------------------------------------

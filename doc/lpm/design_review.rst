@@ -1,0 +1,140 @@
+==========================================
+Aksu-LPM Design Review
+==========================================
+
+1 Findings
+==========
+
+The architecture was reviewed against the requirements alone by working
+concrete cases through it: operations that meet on the same state, full
+queues, errors and resets in mid-operation, and the budgets. Every fault
+found was fixed in the architecture. The table below lists each fault with
+its failing case, severity, fix and the top-level tests that cover it, by
+their names in dv/lpm/dv.mk. Rows 1 to 11 come from the first review, and rows
+12 and 13 from a second review of the same architecture.
+
+===  ==============================================  ===============  ============================================  ========================================
+No.  Failing case                                    Severity         Fix                                           Covered by
+===  ==============================================  ===============  ============================================  ========================================
+1    10.1.2.128/25 makes entry 0x0A0102 a group      Data corruption  Neither update rule ever changes a group      update_short_over_groups,
+     pointer. An add of 10.0.0.0/8 replaced the                       pointer.                                      update_wide_add
+     pointer with a direct /8 entry, so 10.1.2.200
+     returned the /8 and the group leaked.
+2    Lookup K reads an invalid entry and waits       Data corruption  A default-route command waits for idle        update_default_third_value, in both
+     behind a slow key. An add of 10.1.2.0/24                         contexts, places an epoch marker, and writes  builds
+     completes and the default is then deleted. K                     its register once every earlier lookup has
+     returns a miss, which no route set during its                    been released.
+     flight gives.
+3    A /8 add over a /16 whose every /24 holds a     Hang             Each first-level update read reserves eight   update_wide_add
+     group fills the list of groups to visit. The                     places on its context's list, and group
+     modify stage blocks, and with it the port's R                    reads go ahead of further first-level reads.
+     channel and its lookups.
+4    In aks_lpm_vrf stream 1 is held across a        Hang, groups     One pointer per stream into the quarantine    update_held_stream (aks_lpm_vrf)
+     collapse while stream 0 retires over 2,048      lost             FIFO, comparing only the entry it points at.
+     keys. The shared 12-bit compare wraps, the
+     head never leaves, and the update path stops
+     after 64 collapses.
+5    A group built from an invalid entry is          Data corruption  A cover length of 0 writes all zeros.         update_cover_zero
+     collapsed by deleting its only /25 with cover
+     length 0. The collapse wrote a valid depth-0
+     entry holding the default's next hop, so
+     lookups kept hitting after the default was
+     deleted.
+6    A delete of length 0 failed the rule that the   Required corner  The cover check applies from length 1. A      update_default_route, default_route
+     cover is shorter than the route, so the         case missing     length-0 delete clears the register or ends
+     default route could never be deleted.                            with NOT_FOUND.
+7    The pointer write of a group-creating add       Groups lost      The context reads e again and frees, keeps    update_publish_error
+     returns SLVERR without writing. The group       unseen           or quarantines the group by what it finds.
+     stayed allocated and the resent add took a                       GROUPS_LOST counts the cases it can't
+     second one.                                                      decide.
+8    A collapsing delete reserves a quarantine       Hang             A context that ends with an error returns     update_error_collapses
+     entry and a group write returns SLVERR. The                      its reservation.
+     reservation was never returned, so after 64
+     such errors no collapse could run.
+9    With GROUP_COUNT = 16 the sweep freed all       Exhaustion test  The sweep frees exactly groups 0 to           update_exhaustion
+     65,536 groups, and the 17th group-creating add  could not pass   GROUP_COUNT - 1.
+     succeeded and wrote past the group region.
+10   The update target used one latency for every    Target           Latency is counted per access, and the        update_latency_40, update_latency_250
+     access, but each of the 32 fill writes draws    unverifiable     target is the read of e, plus the slowest     and update_throughput, which check every
+     its own. At a mean of 145 cycles most adds                       fill, plus the pointer write, plus 64         group-creating add
+     would miss three round trips plus 64, and at                     cycles.
+     250 none would meet it.
+11   Slot occupancy was taken as 450 and 230 per     Target at risk   Figures corrected to 520 and 260. The done    throughput and update_throughput in both
+     stream, where a queueing model gives 520 and                     check reads one slot ahead.                   builds, throughput_one and
+     260. One loaded stream of aks_lpm_vrf fills                                                                    update_throughput_one in aks_lpm_vrf
+     all 512 slots, and a done check of two cycles
+     per slot halves throughput.
+12   All 256 read IDs of a port are outstanding and  Data corruption  An ID is freed only after its beat has read   update_id_exhaustion
+     an AR waits. A beat accepted into the R slice   and hang         the ID table and captured slot, kind and
+     frees its ID, the waiting read takes it and                      lane.
+     overwrites the ID table entry, and the beat is
+     labelled with the wrong slot. The wrong route
+     is returned and the original slot never
+     completes.
+13   A delete of 10.1.0.0/16 with cover 10.0.0.0/8   Data corruption  The specification adds a host recovery rule.  update_failed_delete
+     fails halfway, and an add of 10.0.0.0/12                         Software waits for every queued overlapping
+     queued behind it runs. Resending the delete                      command, resends a delete with a cover
+     unchanged writes /8 where /12 belongs.                           recomputed from the current route set, and
+                                                                      resends an add only if its route still
+                                                                      stands (Aksu-LPM Interface Specification,
+                                                                      section 8.4).
+===  ==============================================  ===============  ============================================  ========================================
+
+Every covering test named above passed in both builds it runs in, in the
+run of ``make test`` on the design as it now stands. A test that fails is
+listed in dv/lpm/known_issues.txt.
+
+2 Protocol Models
+=================
+
+The update protocol is checked by the Murphi models in dv/lpm/murphi/, run by
+``make model`` (Aksu-LPM Microarchitecture, section 10). The models found
+one counterexample against the architecture, listed in the table below. The
+rules that the models show to be needed are listed in the same section of
+the microarchitecture.
+
+===  ==============================================  ===============  ============================================  ========================================
+No.  Failing case                                    Severity         Fix                                           Covered by
+===  ==============================================  ===============  ============================================  ========================================
+14   A delete of 10.1.0.0/16 with cover length 0     Recovery         The specification states that NOT_FOUND from  update_model_ce1 for the first-level
+     gets SLVERR on its first-level write, which     misread          a resent delete means the first attempt took  write, update_publish_error for the
+     the memory applied, and ends with                                effect, and the host counts it as done        collapse write
+     MEMORY_ERROR. The host resends it as recovery,                   (Aksu-LPM Interface Specification, section
+     the resent delete finds nothing to change and                    8.4).
+     ends with NOT_FOUND, which a host expecting OK
+     takes as a failure. A collapse write that
+     returns SLVERR after being applied does the
+     same.
+===  ==============================================  ===============  ============================================  ========================================
+
+3 Quad Fill
+===========
+
+Fills of concurrent group-creating adds were found to miss the update
+latency target in update_fill_overlap, and the fill was changed to quad
+operations (Aksu-LPM Microarchitecture, section 4.3). The change was then
+reviewed against the requirements and the changed sections of the
+microarchitecture by working concrete cases through it. The review's
+fault, and the fault that led to the change, are listed in the table below.
+The address fold, a quad beside modify-stage and blind writes, the room
+check, the deadlock rule, fill-before-publish, the write and B accounting,
+a fill write error and reset in mid-quad were worked and hold.
+
+===  ==============================================  ===============  ============================================  ========================================
+No.  Failing case                                    Severity         Fix                                           Covered by
+===  ==============================================  ===============  ============================================  ========================================
+15   Two or four group-creating adds in different    Target missed    A fill is granted as eight quad operations,   update_fill_aligned, update_fill_overlap
+     first-level beats run their fills at once. The                   each pushed into all four write queues in     and unit_range_write
+     beat arbiter grants one operation per cycle,                     one cycle, one beat per port.
+     so each fill of 32 beats takes up to 128
+     cycles, and the adds measured 92 and 95
+     cycles beyond their memory latencies.
+16   Contexts 1 to 3 run range updates whose every   Target missed    None yet. Priority for fill and pointer       Not covered, listed in
+     read changes its beat, with eight reads each                     writes in the beat arbiter, and a second      dv/lpm/known_issues.txt (fill_contention)
+     outstanding. Their 24 responses reach the                        push port on each write queue in place of
+     modify stage one per cycle and hold context                      the yield, would bound it.
+     0's first fill quad in the beat stage for 24
+     cycles, and round robin then grants its other
+     quads one cycle in four. The add takes about
+     80 cycles beyond its memory latencies.
+===  ==============================================  ===============  ============================================  ========================================

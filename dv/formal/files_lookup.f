@@ -1,14 +1,0 @@
-+incdir+${AKS_ROOT}/rtl
-${AKS_ROOT}/rtl/aks_lpm_pkg.sv
-${AKS_ROOT}/rtl/aks_fifo.sv
-${AKS_ROOT}/rtl/aks_reg_slice.sv
-${AKS_ROOT}/rtl/aks_rr_arb.sv
-${AKS_ROOT}/rtl/aks_find_first.sv
-${AKS_ROOT}/rtl/aks_ram_1r1w.sv
-${AKS_ROOT}/rtl/aks_rs_id_pool.sv
-${AKS_ROOT}/rtl/aks_rs_port.sv
-${AKS_ROOT}/rtl/aks_cb_ram_fifo.sv
-${AKS_ROOT}/rtl/aks_cb_reissue.sv
-${AKS_ROOT}/rtl/aks_cpl_buf.sv
-${AKS_ROOT}/dv/formal/aks_fv_cpl_order.sv
-${AKS_ROOT}/dv/formal/aks_fv_read_id.sv

@@ -1,9 +1,0 @@
-+incdir+${AKS_ROOT}/dv/tb
-+incdir+${AKS_ROOT}/dv/tests
-${AKS_ROOT}/dv/tb/aks_tb_pkg.sv
-${AKS_ROOT}/dv/tb/aks_tb_key_source.sv
-${AKS_ROOT}/dv/tb/aks_tb_result_sink.sv
-${AKS_ROOT}/dv/tb/aks_tb_axi_mem.sv
-${AKS_ROOT}/dv/tb/aks_tb_axil_host.sv
-${AKS_ROOT}/dv/tb/aks_tb_update_monitor.sv
-${AKS_ROOT}/dv/tb/aks_tb.sv

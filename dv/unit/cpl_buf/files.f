@@ -1,1 +1,0 @@
-${AKS_ROOT}/dv/unit/cpl_buf/tb_aks_cpl_buf.sv

@@ -1,1 +1,0 @@
-${AKS_ROOT}/dv/unit/range_write/tb_aks_range_write.sv

@@ -1,28 +1,0 @@
-+incdir+${AKS_ROOT}/rtl
-${AKS_ROOT}/rtl/aks_lpm_pkg.sv
-${AKS_ROOT}/rtl/aks_rw_pkg.sv
-${AKS_ROOT}/rtl/aks_reset_sync.sv
-${AKS_ROOT}/rtl/aks_fifo.sv
-${AKS_ROOT}/rtl/aks_reg_slice.sv
-${AKS_ROOT}/rtl/aks_rr_arb.sv
-${AKS_ROOT}/rtl/aks_find_first.sv
-${AKS_ROOT}/rtl/aks_ram_1r1w.sv
-${AKS_ROOT}/rtl/aks_ram_1rw.sv
-${AKS_ROOT}/rtl/aks_key_intake.sv
-${AKS_ROOT}/rtl/aks_rs_id_pool.sv
-${AKS_ROOT}/rtl/aks_rs_port.sv
-${AKS_ROOT}/rtl/aks_read_sched.sv
-${AKS_ROOT}/rtl/aks_cb_ram_fifo.sv
-${AKS_ROOT}/rtl/aks_cb_reissue.sv
-${AKS_ROOT}/rtl/aks_cpl_buf.sv
-${AKS_ROOT}/rtl/aks_rw_issue.sv
-${AKS_ROOT}/rtl/aks_rw_context.sv
-${AKS_ROOT}/rtl/aks_rw_modify.sv
-${AKS_ROOT}/rtl/aks_rw_write_port.sv
-${AKS_ROOT}/rtl/aks_range_write.sv
-${AKS_ROOT}/rtl/aks_group_alloc.sv
-${AKS_ROOT}/rtl/aks_epoch_tracker.sv
-${AKS_ROOT}/rtl/aks_cs_regs.sv
-${AKS_ROOT}/rtl/aks_ctrl_status.sv
-${AKS_ROOT}/rtl/aks_lpm.sv
-${AKS_ROOT}/rtl/aks_lpm_single.sv
