@@ -1,9 +1,8 @@
 # ============================================================================
 # layout.mk
-# Layout of both tops with laypnr under OpenROAD-flow-scripts
+# Layout of every build with laypnr under OpenROAD-flow-scripts
 # ============================================================================
 
-PNR_BUILD   := $(BUILD)/pnr
 PNR_CONFIG  := $(AKS_ROOT)/syn/layout.mk
 PNR_CHECK   := syn/layout_check.py
 PNR_CORES   ?= 4
@@ -14,6 +13,9 @@ PNR_STAGES  := synth floorplan place cts route finish
 
 .PHONY: layout layout-tools
 
+# Run folder of one build: $(call pnr_dir,BUILD)
+pnr_dir = $(BUILD)/$(build_block_$(1))/pnr/$(build_top_$(1))
+
 layout-tools:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -x "$(PNR_EXE)" || { echo "missing tool: laypnr"; exit 1; }
@@ -21,16 +23,17 @@ layout-tools:
 # ----------------------------------------------------------------------------
 # One top per folder, started clean so that no earlier report is read
 # ----------------------------------------------------------------------------
-# The run folder is build/pnr/aks_lpm_<build>, with the flow's logs/, reports/
+# The run folder is build/<block>/pnr/<top>, with the flow's logs/, reports/
 # and results/ below it, and the flow's messages in flow.log. The flow's own
 # make runs with -j1 because its steps must run in order.
 layout-%: synth-% layout-tools
-	rm -rf $(PNR_BUILD)/aks_lpm_$*
-	@mkdir -p $(PNR_BUILD)/aks_lpm_$*
-	cd $(PNR_BUILD)/aks_lpm_$* && $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
+	rm -rf $(call pnr_dir,$*)
+	@mkdir -p $(call pnr_dir,$*)
+	cd $(call pnr_dir,$*) && $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) \
-	  LAYOUT_TOP=aks_lpm_$* \
-	  SYNTH_NETLIST_FILES=$(abspath $(SYN_BUILD))/$*/aks_lpm_$*.v \
+	  LAYOUT_TOP=$(build_top_$*) \
+	  LAYOUT_SDC=$(abspath $(build_sdc_$*)) \
+	  SYNTH_NETLIST_FILES=$(abspath $(call syn_netlist,$*)) \
 	  OPENROAD_EXE=$(PNR_EXE) \
 	  NUM_CORES=$(PNR_CORES) \
 	  WORK_HOME=. \
@@ -38,7 +41,7 @@ layout-%: synth-% layout-tools
 	  || { tail -n 40 flow.log; exit 1; }
 
 # ----------------------------------------------------------------------------
-# Both tops, then the check of their reports
+# Every top, then the check of their reports
 # ----------------------------------------------------------------------------
 layout: $(addprefix layout-,$(BUILDS))
-	python3 $(PNR_CHECK) $(addprefix $(PNR_BUILD)/aks_lpm_,$(BUILDS))
+	python3 $(PNR_CHECK) $(foreach build,$(BUILDS),$(call pnr_dir,$(build)))

@@ -3,15 +3,16 @@
 # Equivalence with eqcheck and gate-level options of Poppy
 # ============================================================================
 
-EQ_OUT     := $(BUILD)/equiv
 EQ_WALL_S  ?= 1800
 EQ_THREADS ?= 2
 
 # Gate netlists run without timing, in four states from X
 SIM_GATE = -nospecify --timescale 1ns/1ps
 
-# Routed netlist of each top, as the flow of layout.mk writes it
-eq_routed_netlist = $(PNR_BUILD)/aks_lpm_$(1)/results/asap7/aks_lpm_$(1)/base/6_final.v
+# Run folder of one check, and the routed netlist of each top, as the flow of
+# layout.mk writes it
+eq_dir            = $(BUILD)/$(build_block_$(1))/equiv
+eq_routed_netlist = $(call pnr_dir,$(1))/results/asap7/$(build_top_$(1))/base/6_final.v
 
 # Cells that layout adds without any logic
 EQ_LAYOUT_CELLS := \
@@ -26,8 +27,8 @@ EQ_LAYOUT_CELLS := \
 # ----------------------------------------------------------------------------
 # Every macro that the wrappers can choose is a box of the reference, and is
 # compared at its pins
-eq_command = python3 tools/equiv.py --top aks_lpm_$(1) --file-list rtl/aks_lpm_$(1).f \
-  $(addprefix --define ,$(SYN_DEFINES)) --stages $(SYN_BUILD)/$(1)/stages \
+eq_command = python3 tools/equiv.py --top $(build_top_$(1)) --file-list $(build_files_$(1)) \
+  $(addprefix --define ,$(SYN_DEFINES)) --stages $(call syn_dir,$(1))/stages \
   $(addprefix --cell-lib ,$(SYN_CELL_LIBS)) \
   $(foreach macro,$(SYN_MACROS),--macro $(macro)=$(SYN_LIB_DIR)/$(macro).lib) \
   --clock clk_i --wall $(EQ_WALL_S) --threads $(EQ_THREADS)
@@ -38,7 +39,7 @@ eq_command = python3 tools/equiv.py --top aks_lpm_$(1) --file-list rtl/aks_lpm_$
 equiv-synth: $(addprefix equiv-synth-,$(BUILDS))
 
 equiv-synth-%: synth-%
-	$(call eq_command,$*) --netlist $(SYN_BUILD)/$*/aks_lpm_$*.v $(EQ_OUT)/synth-$*
+	$(call eq_command,$*) --netlist $(call syn_netlist,$*) $(call eq_dir,$*)/synth-$*
 
 # ----------------------------------------------------------------------------
 # Routed netlists
@@ -47,4 +48,4 @@ equiv-routed: $(addprefix equiv-routed-,$(BUILDS))
 
 equiv-routed-%: layout-%
 	$(call eq_command,$*) $(addprefix --ignore-cell ,$(EQ_LAYOUT_CELLS)) \
-	  --netlist $(call eq_routed_netlist,$*) $(EQ_OUT)/routed-$*
+	  --netlist $(call eq_routed_netlist,$*) $(call eq_dir,$*)/routed-$*

@@ -4,7 +4,6 @@
 # ============================================================================
 
 SYN_BUILD    := $(BUILD)/syn
-SYN_SDC      := syn/aks_lpm.sdc
 SYN_THREADS  ?= 2
 SYN_DEFINES  := AKS_ASAP7_MACROS
 
@@ -37,6 +36,10 @@ SYN_LEFS := \
 
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Results of one build: $(call syn_dir,BUILD) and its netlist
+syn_dir     = $(BUILD)/$(build_block_$(1))/syn/$(1)
+syn_netlist = $(call syn_dir,$(1))/$(build_top_$(1)).v
+
 .PHONY: synth elab syn-platform
 
 syn-platform:
@@ -56,25 +59,23 @@ $(SYN_BUILD)/macro_stubs.v: | syn-platform
 # ----------------------------------------------------------------------------
 # Elaboration check: latches, loops, undriven and multiply driven nets
 # ----------------------------------------------------------------------------
-elab: $(addprefix elab-,$(BUILDS))
-
 # The stubs are named as black boxes one by one, because a lint option that
 # boxes every port-only module would also pass a unit whose body is missing
 elab-%: $(SYN_BUILD)/macro_stubs.v
-	gatesyn lint --top aks_lpm_$* --rules chip --no-latches \
+	gatesyn lint --top $(build_top_$*) --rules chip --no-latches \
 	  --ours $(SYN_BUILD)/macro_stubs.v $(addprefix --blackbox ,$(SYN_MACROS)) \
-	  $(addprefix -D ,$(SYN_DEFINES)) -f rtl/aks_lpm_$*.f
+	  $(addprefix -D ,$(SYN_DEFINES)) -f $(build_files_$*)
 
 # ----------------------------------------------------------------------------
 # Synthesis of each build at full size
 # ----------------------------------------------------------------------------
 synth: $(addprefix synth-,$(BUILDS))
-	python3 tools/syn_report.py $(addprefix $(SYN_BUILD)/,$(BUILDS))
+	python3 tools/syn_report.py $(foreach build,$(BUILDS),$(call syn_dir,$(build)))
 
 synth-%: syn-platform
-	@mkdir -p $(SYN_BUILD)/$*
-	gatesyn --run-record $(SYN_BUILD)/$*/run.json tools/synth.tcl \
-	  aks_lpm_$* rtl/aks_lpm_$*.f $(SYN_SDC) $(SYN_BUILD)/$* $(SYN_THREADS) \
+	@mkdir -p $(call syn_dir,$*)
+	gatesyn --run-record $(call syn_dir,$*)/run.json tools/synth.tcl \
+	  $(build_top_$*) $(build_files_$*) $(build_sdc_$*) $(call syn_dir,$*) $(SYN_THREADS) \
 	  "$(SYN_DEFINES)" "$(SYN_CELL_LIBS)" "$(SYN_MACRO_LIBS)" "$(SYN_LEFS)" \
-	  "$(SYN_DONT_USE)" 2> $(SYN_BUILD)/$*/synth.log \
-	  || { tail -n 30 $(SYN_BUILD)/$*/synth.log; exit 1; }
+	  "$(SYN_DONT_USE)" 2> $(call syn_dir,$*)/synth.log \
+	  || { tail -n 30 $(call syn_dir,$*)/synth.log; exit 1; }
