@@ -1,6 +1,6 @@
 // ============================================================================
 // aks_tb_axil_host.sv
-// AXI4-Lite host with register and command tasks
+// Control-port host with register and command tasks
 // ============================================================================
 
 module aks_tb_axil_host
@@ -30,94 +30,70 @@ module aks_tb_axil_host
     output logic                  rready_o
 );
 
-  localparam logic [1:0] RESP_ABORTED = 2'bxx;
+  aks_bfm_axil_host #(
+      .ADDR_W(REG_ADDR_W)
+  ) u_bfm (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .awaddr_o (awaddr_o),
+      .awprot_o (awprot_o),
+      .awvalid_o(awvalid_o),
+      .awready_i(awready_i),
+      .wdata_o  (wdata_o),
+      .wstrb_o  (wstrb_o),
+      .wvalid_o (wvalid_o),
+      .wready_i (wready_i),
+      .bresp_i  (bresp_i),
+      .bvalid_i (bvalid_i),
+      .bready_o (bready_o),
+      .araddr_o (araddr_o),
+      .arprot_o (arprot_o),
+      .arvalid_o(arvalid_o),
+      .arready_i(arready_i),
+      .rdata_i  (rdata_i),
+      .rresp_i  (rresp_i),
+      .rvalid_i (rvalid_i),
+      .rready_o (rready_o)
+  );
 
   // A request of the channel is waiting or in progress
   bit          write_busy;
   bit          read_busy;
   bit          poll_enable;
-  int unsigned response_delay_max;
-  int unsigned access_timeout = 10_000;
   int unsigned write_served;
   int unsigned read_served;
 
   initial begin
-    awaddr_o           = '0;
-    awprot_o           = '0;
-    awvalid_o          = 1'b0;
-    wdata_o            = '0;
-    wstrb_o            = '0;
-    wvalid_o           = 1'b0;
-    bready_o           = 1'b0;
-    araddr_o           = '0;
-    arprot_o           = '0;
-    arvalid_o          = 1'b0;
-    rready_o           = 1'b0;
-    write_busy         = 0;
-    read_busy          = 0;
-    poll_enable        = 0;
-    response_delay_max = 3;
-    write_served       = 0;
-    read_served        = 0;
+    write_busy   = 0;
+    read_busy    = 0;
+    poll_enable  = 0;
+    write_served = 0;
+    read_served  = 0;
+    u_bfm.errors_forwarded = 1;
+  end
+
+  always @(u_bfm.error_raised) begin
+    while (u_bfm.error_messages.size() > 0) begin
+      tb_error($sformatf("control port: %s", u_bfm.error_messages.pop_front()));
+    end
   end
 
   // --------------------------------------------------------------------------
-  // Channel servers
+  // Channel forwarders
   // --------------------------------------------------------------------------
-  // A request wakes its server at once, so a call made between clock edges
-  // presents its access at the next edge. A reset abandons the access in
-  // progress. Each output is assigned at most once in a time step, because
-  // one of the simulators commits nonblocking assignments to a variable in
-  // source order rather than in the order they ran.
-  initial begin : write_server
+  // The requests of the register and command tasks wait in the queues of
+  // aks_tb_host_api, and each channel takes them to the shared host in order,
+  // one at a time. A request is handed on in the time step that it arrives,
+  // so its access is presented at the next clock edge.
+  initial begin : write_forwarder
     host_request_t request;
     host_answer_t  answer;
-    bit            address_done;
-    bit            data_done;
-    int unsigned   waited;
     forever begin
       while (aks_tb_host_api::write_requests.size() == 0) @(host_write_requested);
       request = aks_tb_host_api::write_requests[0];
       write_busy = 1;
-      awaddr_o  <= request.address;
-      awprot_o  <= 3'($urandom());
-      wdata_o   <= request.data;
-      wstrb_o   <= request.strobe;
-      awvalid_o <= 1'b1;
-      wvalid_o  <= 1'b1;
-      address_done = 0;
-      data_done = 0;
-      waited = 0;
-      answer.resp = RESP_ABORTED;
       answer.data = '0;
-      while (!(address_done && data_done)) begin
-        @(posedge clk_i);
-        if (!rst_ni) break;
-        if (awvalid_o && awready_i) begin
-          address_done = 1;
-          awvalid_o <= 1'b0;
-        end
-        if (wvalid_o && wready_i) begin
-          data_done = 1;
-          wvalid_o <= 1'b0;
-        end
-        if (++waited > access_timeout) break;
-      end
-      if (address_done && data_done) begin
-        repeat ($urandom_range(response_delay_max)) @(posedge clk_i);
-        bready_o <= 1'b1;
-        do begin
-          @(posedge clk_i);
-          waited++;
-        end while (!(bvalid_i && bready_o) && rst_ni && waited <= access_timeout);
-        if (bvalid_i && bready_o && rst_ni) answer.resp = bresp_i;
-      end
-      if (!address_done) awvalid_o <= 1'b0;
-      if (!data_done) wvalid_o <= 1'b0;
-      bready_o <= 1'b0;
-      if (waited > access_timeout) begin
-        tb_error($sformatf("control write of 0x%03h got no response", request.address));
-      end
+      u_bfm.write(request.address, request.data, answer.resp, request.strobe);
       void'(aks_tb_host_api::write_requests.pop_front());
       aks_tb_host_api::write_answers[write_served++] = answer;
       write_busy = aks_tb_host_api::write_requests.size() > 0;
@@ -125,48 +101,14 @@ module aks_tb_axil_host
     end
   end
 
-  initial begin : read_server
+  initial begin : read_forwarder
     host_request_t request;
     host_answer_t  answer;
-    bit            address_done;
-    int unsigned   waited;
     forever begin
       while (aks_tb_host_api::read_requests.size() == 0) @(host_read_requested);
       request   = aks_tb_host_api::read_requests[0];
       read_busy = 1;
-      araddr_o  <= request.address;
-      arprot_o  <= 3'($urandom());
-      arvalid_o <= 1'b1;
-      address_done = 0;
-      waited = 0;
-      answer.resp = RESP_ABORTED;
-      answer.data = 'x;
-      while (!address_done) begin
-        @(posedge clk_i);
-        if (!rst_ni) break;
-        if (arvalid_o && arready_i) begin
-          address_done = 1;
-          arvalid_o <= 1'b0;
-        end
-        if (++waited > access_timeout) break;
-      end
-      if (address_done) begin
-        repeat ($urandom_range(response_delay_max)) @(posedge clk_i);
-        rready_o <= 1'b1;
-        do begin
-          @(posedge clk_i);
-          waited++;
-        end while (!(rvalid_i && rready_o) && rst_ni && waited <= access_timeout);
-        if (rvalid_i && rready_o && rst_ni) begin
-          answer.resp = rresp_i;
-          answer.data = rdata_i;
-        end
-      end
-      if (!address_done) arvalid_o <= 1'b0;
-      rready_o <= 1'b0;
-      if (waited > access_timeout) begin
-        tb_error($sformatf("control read of 0x%03h got no response", request.address));
-      end
+      u_bfm.read(request.address, answer.data, answer.resp);
       void'(aks_tb_host_api::read_requests.pop_front());
       aks_tb_host_api::read_answers[read_served++] = answer;
       read_busy = aks_tb_host_api::read_requests.size() > 0;
@@ -239,33 +181,5 @@ module aks_tb_axil_host
       end
     end
   endtask
-
-  // verilog_format: off
-  // --------------------------------------------------------------------------
-  // Control-port rules on the block's side
-  // --------------------------------------------------------------------------
-  property held_until_taken(valid, ready, payload);
-    @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid && $stable(
-        payload
-    );
-  endproperty
-
-  b_stable :
-  assert property (held_until_taken(bvalid_i, bready_o, bresp_i))
-  else tb_error("control B dropped or changed before BREADY");
-
-  r_stable :
-  assert property (held_until_taken(rvalid_i, rready_o, {rdata_i, rresp_i}))
-  else tb_error("control R dropped or changed before RREADY");
-
-  b_unasked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid_i |-> write_busy)
-  else tb_error("control B without a write");
-
-  r_unasked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid_i |-> read_busy)
-  else tb_error("control R without a read");
-
-  // verilog_format: on
 
 endmodule

@@ -4,8 +4,8 @@
 // ============================================================================
 
 // The tasks are class methods, so each call stays a call instead of a copy
-// of the task in the caller. The bus work is done by the channel servers of
-// aks_tb_axil_host.
+// of the task in the caller. The channel forwarders of aks_tb_axil_host take
+// the requests to the shared AXI4-Lite host, which does the bus work.
 class aks_tb_host_api;
 
   static host_request_t write_requests              [$];

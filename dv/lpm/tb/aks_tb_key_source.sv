@@ -1,6 +1,6 @@
 // ============================================================================
 // aks_tb_key_source.sv
-// Key stream driver with random gaps
+// Key stream driver on the shared stream source
 // ============================================================================
 
 module aks_tb_key_source
@@ -15,52 +15,65 @@ module aks_tb_key_source
     input  logic        tready_i
 );
 
-  key_item_t   item_q;
-  int unsigned gap_q;
+  // Keys leave the stream's queue only as they go on the bus, so the queue
+  // counts every key that is still waiting. The user bit of a beat carries
+  // whether the key's lookup must end in an error.
+  class key_feed extends aks_bfm_pkg::aks_bfm_feed #(64, 1);
+    int unsigned stream;
 
+    function new(int unsigned stream);
+      this.stream = stream;
+    endfunction
+
+    virtual function bit next(output logic [63:0] data, output logic [0:0] user);
+      key_item_t item;
+      if (key_queue[stream].size() == 0) return 0;
+      item = key_queue[stream].pop_front();
+      data = item.data;
+      user = item.expect_error;
+      return 1;
+    endfunction
+  endclass
+
+  aks_bfm_axis_source #(
+      .DATA_W(64),
+      .USER_W(1)
+  ) u_bfm (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .tdata_o (tdata_o),
+      .tuser_o (),
+      .tvalid_o(tvalid_o),
+      .tready_i(tready_i)
+  );
+
+  // --------------------------------------------------------------------------
+  // Settings, acceptance and errors
+  // --------------------------------------------------------------------------
   initial begin
-    tvalid_o = 1'b0;
-    tdata_o  = '0;
-    gap_q    = 0;
-  end
-
-  // A key on the bus stays there through a reset, so it is offered again
-  // in the first cycle after reset ends.
-  always @(posedge clk_i) begin
-    automatic bit taken = tvalid_o && tready_i;
-
-    if (taken) begin
-      if (keys_accepted[STREAM] == 0) first_accept_cycle[STREAM] = cycle;
-      keys_accepted[STREAM]++;
-      last_accept_cycle[STREAM] = cycle;
-      scoreboard.key_accepted(STREAM, tdata_o, item_q.expect_error);
-    end
-
-    if (!tvalid_o || taken) begin
-      if (gap_q > 0) begin
-        gap_q <= gap_q - 1;
-        tvalid_o <= 1'b0;
-      end else if (key_queue[STREAM].size() > 0) begin
-        item_q = key_queue[STREAM].pop_front();
-        tdata_o  <= item_q.data;
-        tvalid_o <= 1'b1;
-        if (source_gap_percent[STREAM] > 0 && $urandom_range(99) < source_gap_percent[STREAM]) begin
-          gap_q <= $urandom_range(1, source_gap_max[STREAM] > 0 ? source_gap_max[STREAM] : 1);
-        end
-      end else begin
-        tvalid_o <= 1'b0;
-      end
+    key_feed feed;
+    feed = new(STREAM);
+    u_bfm.feed = feed;
+    u_bfm.record_accepted = 0;
+    u_bfm.errors_forwarded = 1;
+    forever begin
+      u_bfm.gap_percent = source_gap_percent[STREAM];
+      u_bfm.gap_max     = source_gap_max[STREAM];
+      @(source_gap_percent[STREAM] or source_gap_max[STREAM]);
     end
   end
 
-  // Payload holds until taken, except across a reset
-  property stable_until_taken;
-    @(posedge clk_i) disable iff (!rst_ni) tvalid_o && !tready_i |=> tvalid_o && $stable(
-        tdata_o
-    );
-  endproperty
-  key_stable :
-  assert property (stable_until_taken)
-  else $error("key source %0d dropped or changed a key before it was taken", STREAM);
+  always @(u_bfm.accepted) begin
+    if (keys_accepted[STREAM] == 0) first_accept_cycle[STREAM] = cycle;
+    keys_accepted[STREAM]++;
+    last_accept_cycle[STREAM] = cycle;
+    scoreboard.key_accepted(STREAM, u_bfm.accepted_data, u_bfm.accepted_user[0]);
+  end
+
+  always @(u_bfm.error_raised) begin
+    while (u_bfm.error_messages.size() > 0) begin
+      tb_error($sformatf("key source %0d: %s", STREAM, u_bfm.error_messages.pop_front()));
+    end
+  end
 
 endmodule

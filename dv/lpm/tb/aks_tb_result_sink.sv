@@ -1,6 +1,6 @@
 // ============================================================================
 // aks_tb_result_sink.sv
-// Result stream receiver with random and long backpressure
+// Result stream receiver on the shared stream sink
 // ============================================================================
 
 module aks_tb_result_sink
@@ -15,50 +15,42 @@ module aks_tb_result_sink
     output logic        tready_o
 );
 
-  int unsigned stall_q;
+  aks_bfm_axis_sink #(
+      .DATA_W(64)
+  ) u_bfm (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .tdata_i (tdata_i),
+      .tvalid_i(tvalid_i),
+      .tready_o(tready_o)
+  );
 
+  // --------------------------------------------------------------------------
+  // Settings, results and errors
+  // --------------------------------------------------------------------------
   initial begin
-    tready_o = 1'b0;
-    stall_q  = 0;
-  end
-
-  always @(posedge clk_i) begin
-    if (tvalid_i && tready_o && rst_ni) begin
-      results_received[STREAM]++;
-      scoreboard.result_seen(STREAM, tdata_i);
-    end
-
-    // Long stalls start at random; otherwise ready with the set chance.
-    // Turning long stalls off also ends the one in progress.
-    if (stall_q > 0 && sink_stall_per_million[STREAM] > 0) begin
-      stall_q  <= stall_q - 1;
-      tready_o <= 1'b0;
-    end else if (sink_stall_per_million[STREAM] > 0 && $urandom_range(
-            999_999
-        ) < sink_stall_per_million[STREAM]) begin
-      stall_q  <= $urandom_range(sink_stall_min[STREAM], sink_stall_max[STREAM]);
-      tready_o <= 1'b0;
-    end else if (sink_hold[STREAM]) begin
-      tready_o <= 1'b0;
-    end else begin
-      tready_o <= sink_ready_percent[STREAM] >= 100 ||
-          $urandom_range(99) < sink_ready_percent[STREAM];
+    u_bfm.record_received  = 0;
+    u_bfm.errors_forwarded = 1;
+    forever begin
+      u_bfm.ready_percent     = sink_ready_percent[STREAM];
+      u_bfm.stall_per_million = sink_stall_per_million[STREAM];
+      u_bfm.stall_min         = sink_stall_min[STREAM];
+      u_bfm.stall_max         = sink_stall_max[STREAM];
+      u_bfm.hold              = sink_hold[STREAM];
+      @(sink_ready_percent[STREAM] or sink_stall_per_million[STREAM] or sink_stall_min[STREAM] or
+        sink_stall_max[STREAM] or sink_hold[STREAM]);
     end
   end
 
-  // Stream rules on the block's side
-  result_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tvalid_i && !tready_o |=> tvalid_i && $stable(
-      tdata_i
-  ))
-  else $error("result stream %0d dropped or changed a result before it was taken", STREAM);
+  always @(u_bfm.received) begin
+    results_received[STREAM]++;
+    scoreboard.result_seen(STREAM, u_bfm.received_data);
+  end
 
-  result_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      tvalid_i
-  ) && (!tvalid_i || !$isunknown(
-      tdata_i
-  )))
-  else $error("result stream %0d carries X", STREAM);
+  always @(u_bfm.error_raised) begin
+    while (u_bfm.error_messages.size() > 0) begin
+      tb_error($sformatf("result stream %0d: %s", STREAM, u_bfm.error_messages.pop_front()));
+    end
+  end
 
 endmodule
