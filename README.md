@@ -1,12 +1,81 @@
-# Aksu-LPM
+# Aksu IP library
 
-Aksu-LPM is an IPv4 longest-prefix-match engine written in SystemVerilog. It
-resolves one destination address per clock at 320 MHz against a DIR-24-8 table
-held in external HBM behind four AXI4 ports, and it changes routes while
-lookups run. Every lookup returns the match under the route set as it stood
-before or after each update that overlapped it.
+The Aksu library holds SystemVerilog blocks for one 200 Gb/s slice of a
+carrier edge router's forwarding chip. The blocks share primitives and
+bus-functional models, are verified with one flow and are taken to layout on
+ASAP7 with one configuration.
 
-## Block diagram
+The table below lists the blocks.
+
+| Block    | Function                                                                      | Status         |
+|----------|-------------------------------------------------------------------------------|----------------|
+| Aksu-LPM | IPv4 longest-prefix match at one lookup per clock, with hitless route updates | Release 1.0    |
+| Aksu-ACL | Multi-field ACL classifier with hitless rule update                           | In development |
+
+## Repository layout
+
+| Path              | Contents |
+|-------------------|----------|
+| `rtl/common/`     | Primitives of every block: FIFO, register slice, round-robin arbiter, find-first, RAM wrappers, reset synchronizer and assertion macros, and the lint waivers that apply to every block |
+| `rtl/lpm/`        | Aksu-LPM units, packages, tops, file lists (`aks_lpm_single.f`, `aks_lpm_vrf.f`) and lint waivers |
+| `dv/common/`      | Bus-functional models of the blocks' ports (stream source, stream sink with backpressure, AXI4-Lite host), test settings, and the test and coverage summaries |
+| `dv/lpm/`         | Aksu-LPM testbench, tests, unit testbenches, cover points, proofs, gate-level runs, Murphi models, mutants, coverage waivers and known issues |
+| `dv/tests/cases/` | Test inputs written for the blocks |
+| `doc/lpm/`        | Aksu-LPM interface specification, design description and design review |
+| `sw/`             | Register headers |
+| `syn/`            | Constraints of each block, and the layout configuration with its hooks |
+| `tools/`          | Make includes and scripts of the synthesis, layout, simulation and equivalence tools |
+
+Aksu-ACL takes `rtl/acl/`, `dv/acl/` and `doc/acl/` in the same way.
+
+## Build and test
+
+The test command is:
+
+```
+make ci
+```
+
+It runs these targets, each of which fails the run when a check of any block
+fails or cannot run. Each target runs the target of the same name of every
+block (`make lint-lpm`, `make test-lpm` and so on run one block alone).
+
+| Target          | What it does |
+|-----------------|--------------|
+| `make lint`     | Verilator -Wall and slang on each shipped build, waivers with their reasons in rtl/common/lint/waivers.vlt and in each block's lint folder (rtl/lpm/lint/waivers.vlt) |
+| `make test`     | The unit testbenches and every top-level test of each build in the simulator and in Verilator, with assertions on; one line per test of every block and a final line `N passed, N failed`. For Aksu-LPM these are the unit testbenches of the completion buffer and the range-write engine and the top-level tests of both builds, and static_group also runs on the RTL of the macro build with the behavioural macro models of dv/lpm/gls |
+| `make elab`     | The synthesis tool's check for latches, combinational loops and undriven or multiply driven nets |
+| `make coverage` | Line and branch coverage in Verilator over a set of tests, against 90%, with the test plan's cover points; exclusions and their reasons are in each block's waivers (dv/lpm/coverage_waivers) |
+| `make formal`   | SymbiYosys proofs at small sizes and the same properties as assertions in the simulator. For Aksu-LPM these cover the FIFO, register slice, ID pool, arbiter, quarantine order and retirement, group ownership and counts, range exclusivity, completion order and read-ID lifetime (dv/lpm/formal/README.rst) |
+| `make mutants`  | Each block's 30 mutants, each on a copy of the RTL against its test (dv/lpm/mutants/mutants.csv, dv/lpm/mutants/README.rst) |
+
+A failing test that is on its block's known-issues list
+([dv/lpm/known_issues.txt](dv/lpm/known_issues.txt)) is reported but does not
+fail the run. Results go to `build/<block>/`, or below the folder that `BUILD`
+names.
+
+Targets outside CI:
+
+| Target                | What it does |
+|-----------------------|--------------|
+| `make synth`          | Synthesis of every top at full size on ASAP7, with a summary of slack, worst paths, cells, area and macros |
+| `make pnr`            | Release sign-off of every top at full size: synthesis, placement and routing under OpenROAD-flow-scripts on ASAP7 from one configuration (syn/layout.mk) and the block's synthesis SDC, a check of the layout reports (syn/layout_check.py), the equivalence checker on each routed netlist against its RTL, and static_group and a reset from X on each synthesized netlist in the simulator |
+| `make equiv-synth`    | The equivalence checker on each synthesized netlist against its RTL |
+| `make exhaustion-full`| Aksu-LPM group exhaustion at the full 65,536 groups (about 9.6 million cycles) |
+| `make model`          | The Murphi models of the Aksu-LPM update protocol (needs the rumur package) |
+
+The tools behind each target and their versions are listed in
+[tools/README.rst](tools/README.rst).
+
+## Aksu-LPM
+
+Aksu-LPM is an IPv4 longest-prefix-match engine. It resolves one destination
+address per clock at 320 MHz against a DIR-24-8 table held in external HBM
+behind four AXI4 ports, and it changes routes while lookups run. Every lookup
+returns the match under the route set as it stood before or after each update
+that overlapped it.
+
+### Block diagram
 
 ```
             key streams (AXI4-Stream, 64 bit)                 result streams
@@ -35,7 +104,7 @@ before or after each update that overlapped it.
                                                        +------------------+==> irq_o
 ```
 
-## Builds
+### Builds
 
 | Top            | Key streams | VRF tables | Completion slots per stream |
 |----------------|-------------|------------|-----------------------------|
@@ -44,20 +113,21 @@ before or after each update that overlapped it.
 
 Both tops have the parameter GROUP_COUNT (65,536 in the shipped builds, lower
 for exhaustion tests). The ports, registers, formats and error outcomes are
-specified in [doc/interface.rst](doc/interface.rst), the microarchitecture is
-described in [doc/design.rst](doc/design.rst), and the design review's findings
-with their covering tests are in [doc/design_review.rst](doc/design_review.rst).
+specified in [doc/lpm/interface.rst](doc/lpm/interface.rst), the
+microarchitecture is described in [doc/lpm/design.rst](doc/lpm/design.rst), and
+the design review's findings with their covering tests are in
+[doc/lpm/design_review.rst](doc/lpm/design_review.rst).
 Software sees the block through the register header
 [sw/aks_lpm_regs.h](sw/aks_lpm_regs.h).
 
-## Release
+### Release
 
-This is release 1.0; the BUILD register reads version 0x0100. Both tops were
+Aksu-LPM is at release 1.0; the BUILD register reads version 0x0100. Both tops were
 synthesized, placed and routed whole at full size by `make pnr`, and their
 figures are in the measured results below. What was run for the release and
-what was not is listed in doc/design.rst, section 12.1.
+what was not is listed in doc/lpm/design.rst, section 12.1.
 
-## Features
+### Features
 
 - One key per clock over one stream, or over two independent streams with 16
   VRF tables selected per key, results in key order per stream.
@@ -73,44 +143,7 @@ what was not is listed in doc/design.rst, section 12.1.
 - Counters, a 16-entry command FIFO, a 16-entry status FIFO with sequence
   numbers, and an interrupt.
 
-## Build and test
-
-The test command is:
-
-```
-make ci
-```
-
-It runs these targets, each of which fails the run when a check fails or
-cannot run:
-
-| Target          | What it does |
-|-----------------|--------------|
-| `make lint`     | Verilator -Wall and slang on both builds, waivers with their reasons in rtl/lint/waivers.vlt |
-| `make test`     | The unit testbenches of the completion buffer and the range-write engine, and every top-level test of both builds in the simulator and in Verilator, with assertions on; one line per test and a final line `N passed, N failed`. It also runs static_group on the RTL of the macro build with the behavioural macro models of dv/gls |
-| `make elab`     | The synthesis tool's check for latches, combinational loops and undriven or multiply driven nets |
-| `make coverage` | Line and branch coverage in Verilator over a set of tests, against 90%, with the test plan's cover points; exclusions and their reasons are in dv/coverage_waivers |
-| `make formal`   | SymbiYosys proofs at small sizes of the FIFO, register slice, ID pool, arbiter, quarantine order and retirement, group ownership and counts, range exclusivity, completion order and read-ID lifetime (dv/formal/README.rst), and the same properties as assertions in the simulator |
-| `make mutants`  | The 30 mutants of dv/mutants/mutants.csv, each on a copy of the RTL against its test (dv/mutants/README.rst) |
-
-A failing test that is on the known-issues list
-([dv/known_issues.txt](dv/known_issues.txt)) is reported but does not fail the
-run.
-
-Targets outside CI:
-
-| Target                | What it does |
-|-----------------------|--------------|
-| `make synth`          | Synthesis of both tops at full size on ASAP7, with a summary of slack, worst paths, cells, area and macros |
-| `make pnr`            | Release sign-off of both tops at full size: synthesis, placement and routing under OpenROAD-flow-scripts on ASAP7 from one configuration (syn/layout.mk) and the synthesis SDC, a check of the layout reports (syn/layout_check.py), the equivalence checker on each routed netlist against its RTL, and static_group and a reset from X on each synthesized netlist in the simulator |
-| `make equiv-synth`    | The equivalence checker on each synthesized netlist against its RTL |
-| `make exhaustion-full`| Group exhaustion at the full 65,536 groups (about 9.6 million cycles) |
-| `make model`          | The Murphi models of the update protocol (needs the rumur package) |
-
-The tools behind each target and their versions are listed in
-[tools/README.rst](tools/README.rst).
-
-## Measured results
+### Measured results
 
 The table below gives the figures against the requirements' targets, with the
 make target that measured each.
@@ -144,9 +177,13 @@ make target that measured each.
 The update latency target is not met in one case that was worked through
 the design and is not yet tested: a fill that runs while the other three
 contexts run range updates whose every read changes its beat (fill_contention
-in dv/known_issues.txt).
+in dv/lpm/known_issues.txt).
 
-## Known issues
+### Known issues
 
 Open items are listed, one line each with its reason, in
-[dv/known_issues.txt](dv/known_issues.txt).
+[dv/lpm/known_issues.txt](dv/lpm/known_issues.txt).
+
+## Aksu-ACL
+
+Aksu-ACL is in development, and its documents will be in `doc/acl/`.
