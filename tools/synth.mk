@@ -36,6 +36,11 @@ SYN_LEFS := \
 
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Library cells that the RTL instantiates by name: the clock-gate wrapper's
+# cell, from the sequential library
+SYN_CELLS    := ICGx1_ASAP7_75t_R
+SYN_CELL_LIB := $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+
 # Results of one build: $(call syn_dir,BUILD) and its netlist
 syn_dir     = $(BUILD)/$(build_block_$(1))/syn/$(1)
 syn_netlist = $(call syn_dir,$(1))/$(build_top_$(1)).v
@@ -53,7 +58,8 @@ syn-platform:
 # ----------------------------------------------------------------------------
 $(SYN_BUILD)/macro_stubs.v: | syn-platform
 	@mkdir -p $(SYN_BUILD)
-	yosys -q -p "read_liberty -lib $(SYN_MACRO_LIBS); write_verilog -noattr -blackboxes $@.tmp"
+	yosys -q -p "read_liberty -lib $(SYN_MACRO_LIBS) $(SYN_CELL_LIB); \
+	  select $(addprefix =,$(SYN_MACROS) $(SYN_CELLS)); write_verilog -noattr -blackboxes -selected $@.tmp"
 	mv $@.tmp $@
 
 # ----------------------------------------------------------------------------
@@ -63,7 +69,7 @@ $(SYN_BUILD)/macro_stubs.v: | syn-platform
 # boxes every port-only module would also pass a unit whose body is missing
 elab-%: $(SYN_BUILD)/macro_stubs.v
 	gatesyn lint --top $(build_top_$*) --rules chip --no-latches \
-	  --ours $(SYN_BUILD)/macro_stubs.v $(addprefix --blackbox ,$(SYN_MACROS)) \
+	  --ours $(SYN_BUILD)/macro_stubs.v $(addprefix --blackbox ,$(SYN_MACROS) $(SYN_CELLS)) \
 	  $(addprefix -D ,$(SYN_DEFINES)) -f $(build_files_$*)
 
 # ----------------------------------------------------------------------------
