@@ -316,4 +316,24 @@ module aks_acl
   `AKS_ASSERT(status_on_done_a, status_valid == done_valid, clk_i, rst_n)
   `AKS_ASSERT_NEVER(status_overflow_a, status_valid && status_free == '0, clk_i, rst_n)
 
+  // Statuses are pushed in sequence order
+`ifndef AKS_ASSERT_OFF
+  logic             status_seen_q;
+  logic [SEQ_W-1:0] status_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      status_seen_q <= 1'b0;
+      status_seq_q  <= '0;
+    end else if (status_valid) begin
+      status_seen_q <= 1'b1;
+      status_seq_q  <= status.seq;
+    end
+  end
+
+  `AKS_ASSERT(status_order_a,
+              status_valid |-> status.seq == (status_seen_q ? status_seq_q + 1'b1 : '0), clk_i,
+              rst_n)
+`endif
+
 endmodule
