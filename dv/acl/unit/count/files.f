@@ -1,0 +1,6 @@
++incdir+${AKS_ROOT}/rtl/common
++libext+.sv
+-y ${AKS_ROOT}/rtl/common
+-y ${AKS_ROOT}/rtl/acl
+${AKS_ROOT}/rtl/acl/aks_acl_pkg.sv
+${AKS_ROOT}/dv/acl/unit/count/tb_aks_acl_count.sv
