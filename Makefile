@@ -19,7 +19,11 @@ JOBS   ?= $(shell nproc)
 # build names its block, top, file list and constraints:
 # build_block_<build>, build_top_<build>, build_files_<build> and
 # build_sdc_<build>. Build names are unique across blocks.
-BLOCKS := lpm
+BLOCKS := lpm acl
+
+# Blocks whose coverage and proofs have joined CI
+COVERAGE_BLOCKS := lpm
+FORMAL_BLOCKS   := lpm
 BUILDS :=
 
 include tools/sim.mk
@@ -34,8 +38,8 @@ ci: lint test elab coverage formal mutants
 
 lint: $(addprefix lint-,$(BLOCKS))
 elab: $(addprefix elab-,$(BLOCKS))
-coverage: $(addprefix coverage-,$(BLOCKS))
-formal: $(addprefix formal-,$(BLOCKS))
+coverage: $(addprefix coverage-,$(COVERAGE_BLOCKS))
+formal: $(addprefix formal-,$(FORMAL_BLOCKS))
 mutants: $(addprefix mutants-,$(BLOCKS))
 
 # ----------------------------------------------------------------------------

@@ -1,23 +1,30 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run.sh
-# Runs each mutant against its test on a copy
+# mutants.sh
+# Runs each mutant of a block against its test on a copy
 # ============================================================================
+
+# Usage: mutants.sh BLOCK "TOP:FILE_LIST ..." [ID ...]
 
 set -uo pipefail
 
+[ "$#" -ge 2 ] || { echo "mutants.sh: usage: mutants.sh BLOCK \"TOP:FILE_LIST ...\" [ID ...]"; exit 1; }
+block="$1"
+tops="$2"
+shift 2
+
 script_dir="$(cd "$(dirname "$0")" && pwd)"
-root="$(cd "$script_dir/../../.." && pwd)"
-table="$script_dir/mutants.csv"
-waivers="$script_dir/waivers.csv"
-work="$root/${BUILD:-build}/lpm/mutants"
+root="$(cd "$script_dir/../.." && pwd)"
+table="$root/dv/$block/mutants/mutants.csv"
+waivers="$root/dv/$block/mutants/waivers.csv"
+work="$root/${BUILD:-build}/$block/mutants"
 timeout_s="${MUTANT_TIMEOUT:-900}"
 waiver_max=2
 
 # ----------------------------------------------------------------------------
 # Table
 # ----------------------------------------------------------------------------
-[ -f "$table" ] || { echo "run.sh: missing $table"; exit 1; }
+[ -f "$table" ] || { echo "mutants.sh: missing $table"; exit 1; }
 mkdir -p "$work"
 
 # One row a line, fields parted by tabs: id file line old new test
@@ -28,27 +35,27 @@ columns = ["id", "file", "line", "old", "new", "unit", "test", "class"]
 with open(path, newline="") as handle:
     reader = csv.DictReader(handle)
     if reader.fieldnames != columns:
-        sys.exit(f"run.sh: {path} does not have the columns {','.join(columns)}")
+        sys.exit(f"mutants.sh: {path} does not have the columns {','.join(columns)}")
     found = set()
     for row in reader:
         if wanted and row["id"] not in wanted:
             continue
         found.add(row["id"])
         if any("\t" in row[key] for key in columns):
-            sys.exit(f"run.sh: row {row['id']} holds a tab")
+            sys.exit(f"mutants.sh: row {row['id']} holds a tab")
         print("\t".join(row[key] for key in ("id", "file", "line", "old", "new", "test")))
     missing = wanted - found
     if missing:
-        sys.exit(f"run.sh: no rows {' '.join(sorted(missing))}")
+        sys.exit(f"mutants.sh: no rows {' '.join(sorted(missing))}")
 EOF
 )" || exit 1
-[ -n "$rows" ] || { echo "run.sh: $table holds no mutants"; exit 1; }
+[ -n "$rows" ] || { echo "mutants.sh: $table holds no mutants"; exit 1; }
 
 waived_ids=""
 if [ -f "$waivers" ]; then
   waived_ids="$(tail -n +2 "$waivers" | cut -d, -f1)"
   if [ "$(printf '%s\n' "$waived_ids" | grep -c .)" -gt "$waiver_max" ]; then
-    echo "run.sh: more than $waiver_max waivers in $waivers"
+    echo "mutants.sh: more than $waiver_max waivers in $waivers"
     exit 1
   fi
 fi
@@ -98,10 +105,11 @@ EOF
 }
 
 elaborates() {
-  local copy="$1" build
-  for build in single vrf; do
-    AKS_ROOT="$copy" slang --quiet --top "aks_lpm_$build" -f "$copy/rtl/lpm/aks_lpm_$build.f" \
-      > "$copy/elab_$build.log" 2>&1 || return 1
+  local copy="$1" entry top
+  for entry in $tops; do
+    top="${entry%%:*}"
+    AKS_ROOT="$copy" slang --quiet --top "$top" -f "$copy/${entry#*:}" \
+      > "$copy/elab_$top.log" 2>&1 || return 1
   done
 }
 
@@ -110,7 +118,7 @@ run_test() {
   timeout --kill-after=30 "$timeout_s" make -C "$copy" --no-print-directory BUILD=build "$test" > "$log" 2>&1
   status=$?
   # A run that the runner stopped on its own wall-clock limit is no kill
-  rc_file="$copy/build/lpm/dv/run/${test#check-}.rc"
+  rc_file="$copy/build/$block/dv/run/${test#check-}.rc"
   if [ "$status" -ne 0 ] && [ -f "$rc_file" ] && [ "$(cat "$rc_file")" = 124 ]; then
     status=124
   fi
@@ -208,5 +216,5 @@ while IFS=$'\t' read -r id file line old new test; do
   echo "$id,$file,$line,$test,$verdict" >> "$results"
 done <<< "$rows"
 
-echo "run.sh: $failures mutants not killed; verdicts in $results"
+echo "mutants.sh: $failures mutants not killed; verdicts in $results"
 [ "$failures" -eq 0 ]

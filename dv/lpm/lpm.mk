@@ -38,7 +38,8 @@ elab-lpm: $(addprefix elab-,$(LPM_BUILDS))
 # Mutants, each on a copy of the RTL against its test
 # ----------------------------------------------------------------------------
 mutants-lpm:
-	BUILD=$(BUILD) bash dv/lpm/mutants/run.sh
+	BUILD=$(BUILD) bash dv/common/mutants.sh lpm \
+	  "$(foreach build,$(LPM_BUILDS),$(build_top_$(build)):$(build_files_$(build)))"
 
 # ----------------------------------------------------------------------------
 # Protocol models, outside CI
