@@ -40,6 +40,7 @@ LPM_UPDATE_TESTS := \
   single:update_latency_250:118:sim \
   single:update_fill_overlap:146:sim \
   single:update_fill_aligned:147:sim \
+  single:update_fill_contention:149:sim \
   single:update_group_queue_full:148:sim \
   single:update_random:119:sim \
   single:update_model_u1:120:sim \
@@ -71,6 +72,7 @@ LPM_UPDATE_TESTS := \
   vrf:update_latency_250:218:sim \
   vrf:update_fill_overlap:246:sim \
   vrf:update_fill_aligned:247:sim \
+  vrf:update_fill_contention:249:sim \
   vrf:update_group_queue_full:248:sim \
   vrf:update_random:219:sim \
   vrf:update_model_u1:220:sim \
@@ -104,7 +106,9 @@ LPM_UPDATE_TESTS := \
   vrf:update_random:234:verilator \
   single:update_throughput:135:verilator \
   vrf:update_throughput:235:verilator \
-  vrf:update_throughput_one:236:verilator
+  vrf:update_throughput_one:236:verilator \
+  single:update_fill_contention:151:verilator \
+  vrf:update_fill_contention:251:verilator
 
 LPM_TESTS := \
   single:static_direct:1:sim \

@@ -2625,6 +2625,68 @@
     update_finish();
   endtask
 
+  // Three adds of /25 to /28 inside existing groups, whose every group read
+  // changes its beat, run beside one group-creating add. In even rounds the
+  // read of e is answered one cycle ahead of the first eight group reads of
+  // each range add, so their modify-stage writes meet the fill and the rest
+  // of a /25's reads compete with it. In odd rounds it is answered one cycle
+  // after them, so its response waits behind theirs.
+  task automatic test_update_fill_contention();
+    localparam int unsigned RANGE_GROUPS = 24;
+    logic            [ 3:0] vrf;
+    logic            [31:0] prefix;
+    logic            [31:0] range_prefix;
+    int unsigned            range_length;
+    int unsigned            first_beat;
+    int unsigned            last_beat;
+    int                     group;
+    int unsigned            next_group;
+    longint unsigned        answer;
+    update_start();
+    set_full_rate();
+    mem_latency_mode = LATENCY_FIXED;
+    mem_latency_min = 40;
+    mem_latency_max = 40;
+    vrf = update_vrf(7);
+    update_add(vrf, ip(10, 70, 0, 0), 16);
+    for (int index = 0; index < 16; index++) update_add(vrf, ip(10, 71, index, 128), 25);
+    for (int index = 0; index < RANGE_GROUPS; index++) update_add(vrf, ip(10, 72, index, 128), 25);
+    u_host.wait_commands();
+    update_region(vrf, ip(10, 70, 0, 0), 16, 7);
+    for (int index = 0; index < 16; index++) update_region(vrf, ip(10, 71, index, 0), 24);
+    update_traffic_on = 1;
+    update_run(1_000);
+    u_update_monitor.clear_statistics();
+    u_update_monitor.latency_check = 1;
+
+    next_group = 0;
+    for (int round = 0; round < 24; round++) begin
+      answer = cycle + 400;
+      for (int range = 0; range < 3; range++) begin
+        range_length = round % 3 == 2 ? $urandom_range(26, 28) : 25;
+        range_prefix = ip(10, 72, next_group % RANGE_GROUPS, $urandom_range(255)) & prefix_mask(range_length);
+        next_group++;
+        group = update_group_of(vrf, range_prefix);
+        if (group < 0) tb_error($sformatf("no group behind %s", address_text(range_prefix)));
+        first_beat = range_prefix[7:3];
+        last_beat = first_beat + (32'h1 << (32 - range_length)) / 8 - 1;
+        for (int unsigned beat = first_beat; beat <= last_beat && beat < first_beat + 8; beat++) begin
+          mem_read_due_once[update_group_beat(group, 8'(beat << 3))] = answer + 1;
+        end
+        update_add(vrf, range_prefix, range_length);
+      end
+      prefix = ip(10, 130 + round, 0, $urandom_range(255));
+      mem_read_due_once[update_table_beat(vrf, prefix)] = round % 2 == 0 ? answer : answer + 2;
+      update_add(vrf, prefix, $urandom_range(25, 32));
+      u_host.wait_commands();
+      update_run($urandom_range(50, 150));
+    end
+    u_update_monitor.report("fill contention");
+    print_publish_figure("update_fill_contention");
+    u_update_monitor.latency_check = 0;
+    update_finish();
+  endtask
+
   function automatic void print_publish_figure(string title);
     int unsigned timed;
     longint      worst;
@@ -2774,6 +2836,7 @@
       "update_latency_250": test_update_latency(250);
       "update_fill_overlap": test_update_fill_overlap();
       "update_fill_aligned": test_update_fill_aligned();
+      "update_fill_contention": test_update_fill_contention();
       "update_group_queue_full": test_update_group_queue_full();
       "update_throughput": test_update_throughput(STREAMS);
       "update_throughput_one": test_update_throughput(1);
