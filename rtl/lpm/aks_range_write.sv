@@ -185,78 +185,148 @@ module aks_range_write
   end
 
   // --------------------------------------------------------------------------
-  // Beat operations: one per cycle over the contexts
+  // Beat operations: one read and one blind write per cycle over the contexts
   // --------------------------------------------------------------------------
   logic      [   PORT_COUNT-1:0] port_room;
-  logic      [   PORT_COUNT-1:0] port_staged;
+  logic      [   PORT_COUNT-1:0] blind_room;
   logic                          upd_in_ready;
   logic                          mod_done;
   logic      [       PORT_W-1:0] mod_done_port;
   logic                          mod_push;
   rw_write_t                     mod_write;
-  logic      [CONTEXT_COUNT-1:0] op_feasible;
-  logic                          op_any;
-  logic      [CONTEXT_COUNT-1:0] op_gnt;
-  logic      [    CONTEXT_W-1:0] op_idx;
-  rw_op_t                        op_sel;
-  logic                          stage_valid_q;
-  logic      [    CONTEXT_W-1:0] stage_ctx_q;
-  rw_op_t                        stage_op_q;
-  logic                          stage_yield;
-  logic                          stage_move;
-  logic                          stage_open;
+  logic      [CONTEXT_COUNT-1:0] read_feasible;
+  logic      [CONTEXT_COUNT-1:0] write_feasible;
+  logic                          read_any;
+  logic      [CONTEXT_COUNT-1:0] read_gnt;
+  logic      [    CONTEXT_W-1:0] read_idx;
+  logic                          write_any;
+  logic      [CONTEXT_COUNT-1:0] write_gnt;
+  logic      [    CONTEXT_W-1:0] write_idx;
+  logic                          read_valid_q;
+  logic      [    CONTEXT_W-1:0] read_ctx_q;
+  rw_read_t                      read_q;
+  logic      [  READ_SLOT_W-1:0] read_slot_q;
   logic                          read_fire;
-  logic                          write_fire;
+  logic                          read_open;
+  logic                          write_valid_q;
+  logic      [    CONTEXT_W-1:0] write_ctx_q;
+  logic      [       BEAT_W-1:0] write_beat_q;
+  logic      [       PORT_W-1:0] write_port_q;
+  logic                          write_quad_q;
+  logic      [   LANE_COUNT-1:0] write_lanes_q;
+  rw_fill_t                      write_fill_q;
+  logic      [   LANE_COUNT-1:0] write_lanes;
+  rw_fill_t                      write_fill;
+  logic                          read_reserves;
+  logic      [   PORT_COUNT-1:0] read_staged;
+  logic      [   PORT_COUNT-1:0] write_staged;
 
-  // The granted operation is registered before it reaches the read table and
-  // the write queues. A staged blind write yields its port to the modify
-  // stage, which never waits, and the arbiter holds while the stage is held.
-  // A quad fill takes all four ports, so it waits for any modify push.
-  assign stage_yield = mod_push && (stage_op_q.quad || mod_done_port == stage_op_q.port);
-  assign read_fire   = stage_valid_q && !stage_op_q.write && upd_in_ready;
-  assign write_fire  = stage_valid_q && stage_op_q.write && !stage_yield;
-  assign stage_move  = read_fire || write_fire;
-  assign stage_open  = !stage_valid_q || stage_move;
+  // Reads and blind writes have stages and arbiters of their own, so a fill,
+  // pointer or collapse write never waits behind an update read, and the
+  // modify stage never makes it yield. A context offers one operation at a
+  // time, so it is granted by at most one of the two arbiters.
+  assign read_fire = read_valid_q && upd_in_ready;
+  assign read_open = !read_valid_q || read_fire;
+
+  // A read of e never writes, so it takes no place in a write queue
+  assign read_reserves = read_valid_q && (read_q.kind != RW_READ_ENTRY);
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_staged
-    assign port_staged[p] = stage_valid_q && (stage_op_q.quad || stage_op_q.port == PORT_W'(p));
+    assign read_staged[p]  = read_reserves && (read_q.port == PORT_W'(p));
+    assign write_staged[p] = write_valid_q && (write_quad_q || write_port_q == PORT_W'(p));
   end
 
   for (genvar c = 0; c < CONTEXT_COUNT; c++) begin : g_feasible
-    logic room;
+    logic read_room;
+    logic write_room;
 
-    assign room           = op[c].quad ? (port_room == '1) : port_room[op[c].port];
-    assign op_feasible[c] = op_valid[c] && room && stage_open;
+    assign read_room         = (op[c].kind == RW_READ_ENTRY) || port_room[op[c].port];
+    assign write_room        = op[c].quad ? (blind_room == '1) : blind_room[op[c].port];
+    assign read_feasible[c]  = op_valid[c] && !op[c].write && read_room && read_open;
+    assign write_feasible[c] = op_valid[c] && op[c].write && write_room;
   end
 
   aks_rr_arb #(
       .N(CONTEXT_COUNT)
-  ) u_op_arb (
+  ) u_read_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (op_feasible),
+      .req_i    (read_feasible),
       .advance_i(1'b1),
-      .valid_o  (op_any),
-      .gnt_o    (op_gnt),
-      .gnt_idx_o(op_idx)
+      .valid_o  (read_any),
+      .gnt_o    (read_gnt),
+      .gnt_idx_o(read_idx)
   );
 
-  assign op_grant = op_gnt;
-  assign op_sel   = op[op_idx];
+  aks_rr_arb #(
+      .N(CONTEXT_COUNT)
+  ) u_write_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (write_feasible),
+      .advance_i(1'b1),
+      .valid_o  (write_any),
+      .gnt_o    (write_gnt),
+      .gnt_idx_o(write_idx)
+  );
 
-  // Beat stage
+  assign op_grant = read_gnt | write_gnt;
+
+  // Read stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-    end else if (stage_open) begin
-      stage_valid_q <= op_any;
+      read_valid_q <= 1'b0;
+    end else if (read_open) begin
+      read_valid_q <= read_any;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (op_any) begin
-      stage_ctx_q <= op_idx;
-      stage_op_q  <= op_sel;
+    if (read_any) begin
+      read_ctx_q   <= read_idx;
+      read_slot_q  <= op[read_idx].slot;
+      read_q.beat  <= op[read_idx].beat;
+      read_q.port  <= op[read_idx].port;
+      read_q.kind  <= op[read_idx].kind;
+      read_q.lanes <= op[read_idx].lanes;
+    end
+  end
+
+  // Write stage, which moves into the blind queues in the next cycle. A
+  // pointer or collapse write holds its entry in every lane.
+  always_comb begin
+    if (op[write_idx].quad) begin
+      write_lanes = '1;
+      write_fill  = op[write_idx].data[$bits(rw_fill_t)-1:0];
+    end else begin
+      for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+        write_lanes[lane] = op[write_idx].strobe[LANE_BYTES*lane];
+      end
+      write_fill = '{
+          base: op[write_idx].data[ENTRY_W-1:0],
+          route: op[write_idx].data[ENTRY_W-1:0],
+          first: '0,
+          last: '1
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= write_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_any) begin
+      write_ctx_q   <= write_idx;
+      write_beat_q  <= op[write_idx].beat;
+      write_port_q  <= op[write_idx].port;
+      write_quad_q  <= op[write_idx].quad;
+      write_lanes_q <= write_lanes;
+      write_fill_q  <= write_fill;
     end
   end
 
@@ -266,8 +336,8 @@ module aks_range_write
   update_req_t             upd_in;
   logic        [UPD_W-1:0] upd_out;
 
-  assign upd_in.beat = stage_op_q.beat;
-  assign upd_in.utag = UTAG_W'({stage_ctx_q, stage_op_q.slot});
+  assign upd_in.beat = read_q.beat;
+  assign upd_in.utag = UTAG_W'({read_ctx_q, read_slot_q});
 
   aks_reg_slice #(
       .WIDTH(UPD_W)
@@ -275,9 +345,9 @@ module aks_range_write
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .accept_i   (1'b1),
-      .in_valid_i (stage_valid_q && !stage_op_q.write),
+      .in_valid_i (read_valid_q),
       .in_ready_o (upd_in_ready),
-      .in_data_i  ({stage_op_q.port, upd_in}),
+      .in_data_i  ({read_q.port, upd_in}),
       .out_valid_o(upd_valid_o),
       .out_ready_i(upd_ready_i[upd_port_o]),
       .out_data_o (upd_out)
@@ -289,20 +359,14 @@ module aks_range_write
   // --------------------------------------------------------------------------
   // Modify stage
   // --------------------------------------------------------------------------
-  rw_read_t tag_read;
-  logic     modify_busy;
-
-  assign tag_read.beat  = stage_op_q.beat;
-  assign tag_read.port  = stage_op_q.port;
-  assign tag_read.kind  = stage_op_q.kind;
-  assign tag_read.lanes = stage_op_q.lanes;
+  logic modify_busy;
 
   aks_rw_modify u_modify (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .tag_we_i      (read_fire),
-      .tag_i         ({stage_ctx_q, stage_op_q.slot}),
-      .tag_read_i    (tag_read),
+      .tag_i         ({read_ctx_q, read_slot_q}),
+      .tag_read_i    (read_q),
       .up_rsp_valid_i(up_rsp_valid_i),
       .up_rsp_i      (up_rsp_i),
       .up_rsp_ready_o(up_rsp_ready_o),
@@ -321,47 +385,43 @@ module aks_range_write
   // Write ports
   // --------------------------------------------------------------------------
   logic      [PORT_COUNT-1:0]                port_push;
-  rw_write_t [PORT_COUNT-1:0]                port_write;
+  logic      [PORT_COUNT-1:0]                mod_finish;
   logic      [PORT_COUNT-1:0]                port_b_valid;
   logic      [PORT_COUNT-1:0][CONTEXT_W-1:0] port_b_ctx;
   logic      [PORT_COUNT-1:0]                port_b_error;
   logic      [PORT_COUNT-1:0]                port_empty;
   logic      [PORT_COUNT-1:0]                blind_push;
-  rw_write_t                                 blind_write;
-  rw_fill_t                                  stage_fill;
-
-  assign blind_write.ctx    = stage_ctx_q;
-  assign blind_write.beat   = stage_op_q.beat;
-  assign blind_write.strobe = stage_op_q.strobe;
-  assign blind_write.data   = stage_op_q.data;
-  assign stage_fill         = stage_op_q.data[$bits(rw_fill_t)-1:0];
+  rw_blind_t [PORT_COUNT-1:0]                port_blind;
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port
-    logic                   mod_here;
-    logic      [BEAT_W-1:0] quad_beat;
-    rw_write_t              quad_write;
+    logic              mod_here;
+    logic [BEAT_W-1:0] quad_beat;
 
     // The port sets the low beat bits of a quad, by the interleave fold
-    assign quad_beat         = {stage_op_q.beat[BEAT_W-1:PORT_W], stage_op_q.port ^ PORT_W'(p)};
-    assign quad_write.ctx    = stage_ctx_q;
-    assign quad_write.beat   = quad_beat;
-    assign quad_write.strobe = '1;
-    assign quad_write.data   = fill_beat_data(stage_fill, quad_beat[GROUP_BEAT_W-1:0]);
+    assign quad_beat           = {write_beat_q[BEAT_W-1:PORT_W], write_port_q ^ PORT_W'(p)};
+    assign port_blind[p].ctx   = write_ctx_q;
+    assign port_blind[p].beat  = write_quad_q ? quad_beat : write_beat_q;
+    assign port_blind[p].lanes = write_lanes_q;
+    assign port_blind[p].fill  = write_fill_q;
+    assign blind_push[p]       = write_staged[p];
 
-    assign mod_here          = mod_push && (mod_done_port == PORT_W'(p));
-    assign blind_push[p]     = write_fire && (stage_op_q.quad || stage_op_q.port == PORT_W'(p));
-    assign port_push[p]      = mod_here || blind_push[p];
-    assign port_write[p]     = mod_here ? mod_write : (stage_op_q.quad ? quad_write : blind_write);
+    assign mod_here            = mod_done && (mod_done_port == PORT_W'(p));
+    assign port_push[p]        = mod_here && mod_push;
+    assign mod_finish[p]       = mod_here && (report.kind != RW_READ_ENTRY);
 
     aks_rw_write_port u_write_port (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .reserve_i      (read_fire && (stage_op_q.port == PORT_W'(p))),
-        .finish_i       (mod_done && (mod_done_port == PORT_W'(p))),
-        .staged_i       (port_staged[p]),
+        .reserve_i      (read_fire && read_staged[p]),
+        .finish_i       (mod_finish[p]),
+        .staged_i       (read_staged[p]),
         .room_o         (port_room[p]),
         .push_i         (port_push[p]),
-        .push_write_i   (port_write[p]),
+        .push_write_i   (mod_write),
+        .blind_staged_i (write_staged[p]),
+        .blind_room_o   (blind_room[p]),
+        .blind_push_i   (blind_push[p]),
+        .blind_write_i  (port_blind[p]),
         .m_axi_awid_o   (m_axi_awid_o[p]),
         .m_axi_awaddr_o (m_axi_awaddr_o[p]),
         .m_axi_awlen_o  (m_axi_awlen_o[p]),
@@ -560,8 +620,9 @@ module aks_range_write
     if (!rst_ni) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= issue_idle && (ctx_busy == '0) && !stage_valid_q && !modify_busy && !upd_valid_o
-                && (port_empty == '1) && !grp_free_valid_o && !st_push_q && !q_push_valid_q;
+      idle_q <= issue_idle && (ctx_busy == '0) && !read_valid_q && !write_valid_q && !modify_busy
+                && !upd_valid_o && (port_empty == '1) && !grp_free_valid_o && !st_push_q
+                && !q_push_valid_q;
     end
   end
 
@@ -605,13 +666,19 @@ module aks_range_write
   end
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port_a
-    `AKS_ASSERT(push_one_source_a, !(mod_push && mod_done_port == PORT_W'(p) && blind_push[p]))
-    `AKS_ASSERT(push_port_a, port_push[p] |-> port_of(port_write[p].beat) == PORT_W'(p))
+    `AKS_ASSERT(push_port_a, port_push[p] |-> port_of(mod_write.beat) == PORT_W'(p))
+    `AKS_ASSERT(blind_port_a, blind_push[p] |-> port_of(port_blind[p].beat) == PORT_W'(p))
   end
 
   // One push on every port per quad grant
-  `AKS_ASSERT(quad_every_port_a, write_fire && stage_op_q.quad |-> blind_push == '1)
-  `AKS_ASSERT(quad_granted_with_room_a, op_any && op_sel.quad |-> port_room == '1)
+  `AKS_ASSERT(quad_every_port_a, write_valid_q && write_quad_q |-> blind_push == '1)
+  `AKS_ASSERT(quad_granted_with_room_a, write_any && op[write_idx].quad |-> blind_room == '1)
+  `AKS_ASSERT_NEVER(two_grants_a, (read_gnt & write_gnt) != '0)
+  `AKS_ASSERT(
+      single_write_data_a,
+      write_any && !op[write_idx].quad |-> op[write_idx].data == {LANE_COUNT{write_fill.base}})
+  `AKS_ASSERT(single_write_strobe_a,
+              write_any && !op[write_idx].quad |-> op[write_idx].strobe == lane_strobe(write_lanes))
 
 `ifndef AKS_ASSERT_OFF
   logic [OP_WRITES_W-1:0] granted_writes;
@@ -620,8 +687,8 @@ module aks_range_write
   logic [OP_WRITES_W-1:0] owed_writes_q;
 
   // Writes counted by the contexts at the grant and not yet pushed
-  assign granted_writes = op_any ? op_writes(op_sel.write, op_sel.quad) : '0;
-  assign staged_writes  = stage_valid_q ? op_writes(stage_op_q.write, stage_op_q.quad) : '0;
+  assign granted_writes = write_any ? op_writes(1'b1, op[write_idx].quad) : '0;
+  assign staged_writes  = write_valid_q ? op_writes(1'b1, write_quad_q) : '0;
   assign pushed_writes  = OP_WRITES_W'($countones(blind_push));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -640,9 +707,12 @@ module aks_range_write
   `AKS_ASSERT_HANDSHAKE(grp_free_hold_a, grp_free_valid_o, grp_free_ready_i, grp_free_o)
   `AKS_ASSERT(q_rsv_hold_a, q_rsv_valid_o && !q_rsv_ready_i |=> q_rsv_valid_o)
   `AKS_ASSERT_NEVER(write_after_error_a, mod_push && rule[mod_write.ctx].error)
-  `AKS_ASSERT_NEVER(blind_write_after_error_a, op_any && op_sel.write && rule[op_idx].error)
-  `AKS_ASSERT_HANDSHAKE(stage_hold_a, stage_valid_q, stage_move, {stage_ctx_q, stage_op_q})
-  `AKS_ASSERT(stage_grant_a, op_any |-> stage_open)
+  `AKS_ASSERT_NEVER(blind_write_after_error_a, write_any && rule[write_idx].error)
+  `AKS_ASSERT_HANDSHAKE(read_hold_a, read_valid_q, read_fire, {read_ctx_q, read_slot_q, read_q})
+  `AKS_ASSERT(read_grant_open_a, read_any |-> read_open)
+  `AKS_ASSERT(read_granted_with_room_a,
+              read_any && op[read_idx].kind != RW_READ_ENTRY |-> port_room[op[read_idx].port])
+  `AKS_ASSERT_NEVER(entry_read_write_a, mod_push && report.kind == RW_READ_ENTRY)
   `AKS_ASSERT(take_available_a, grp_take_o |-> grp_avail_i)
   `AKS_ASSERT(take_grant_index_a, take_any |-> take_grant[take_idx])
   `AKS_ASSERT(rsv_grant_index_a, rsv_any |-> rsv_gnt[rsv_idx])

@@ -18,6 +18,7 @@ package aks_rw_pkg;
   localparam int unsigned VISIT_DEPTH = 4;
   localparam int unsigned VISIT_COUNT_W = 3;
   localparam int unsigned WRITE_QUEUE_DEPTH = 8;
+  localparam int unsigned BLIND_QUEUE_DEPTH = 4;
   localparam int unsigned GROUP_BEATS = 32;
   localparam int unsigned GROUP_BEAT_W = 5;
   localparam int unsigned QUAD_BEATS = PORT_COUNT;
@@ -67,6 +68,16 @@ package aks_rw_pkg;
     logic [GROUP_ENTRY_W-1:0] first;
     logic [GROUP_ENTRY_W-1:0] last;
   } rw_fill_t;
+
+  // Blind write held in a port's own queue, expanded to its beat data at the
+  // AW register. A pointer or collapse write carries its entry as both the
+  // base and the route, so every lane holds it.
+  typedef struct packed {
+    logic [CONTEXT_W-1:0]  ctx;
+    logic [BEAT_W-1:0]     beat;
+    logic [LANE_COUNT-1:0] lanes;
+    rw_fill_t              fill;
+  } rw_blind_t;
 
   // Outstanding update read, indexed by the read tag
   typedef struct packed {

@@ -16,9 +16,14 @@ module aks_rw_write_port
     input  logic                      finish_i,
     input  logic                      staged_i,
     output logic                      room_o,
-    // Writes into the queue
+    // Modify-stage writes into the queue
     input  logic                      push_i,
     input  rw_write_t                 push_write_i,
+    // Blind writes into their own queue
+    input  logic                      blind_staged_i,
+    output logic                      blind_room_o,
+    input  logic                      blind_push_i,
+    input  rw_blind_t                 blind_write_i,
     // AXI4 write address and data
     output logic      [ AXI_ID_W-1:0] m_axi_awid_o,
     output logic      [   ADDR_W-1:0] m_axi_awaddr_o,
@@ -85,6 +90,40 @@ module aks_rw_write_port
   end
 
   // --------------------------------------------------------------------------
+  // Blind writes: fill, pointer and collapse
+  // --------------------------------------------------------------------------
+  localparam int unsigned BLIND_LEVEL_W = $clog2(BLIND_QUEUE_DEPTH + 1);
+
+  logic                          blind_ready;
+  logic                          blind_valid;
+  logic                          blind_pop;
+  rw_blind_t                     blind_head;
+  logic      [BLIND_LEVEL_W-1:0] blind_level;
+  rw_write_t                     blind_out;
+
+  aks_fifo #(
+      .WIDTH($bits(rw_blind_t)),
+      .DEPTH(BLIND_QUEUE_DEPTH)
+  ) u_blind_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(blind_push_i),
+      .push_ready_o(blind_ready),
+      .push_data_i (blind_write_i),
+      .pop_valid_o (blind_valid),
+      .pop_ready_i (blind_pop),
+      .pop_data_o  (blind_head),
+      .level_o     (blind_level)
+  );
+
+  assign blind_room_o     = (32'(blind_level) + 32'(blind_staged_i)) < BLIND_QUEUE_DEPTH;
+
+  assign blind_out.ctx    = blind_head.ctx;
+  assign blind_out.beat   = blind_head.beat;
+  assign blind_out.strobe = lane_strobe(blind_head.lanes);
+  assign blind_out.data   = fill_beat_data(blind_head.fill, blind_head.beat[GROUP_BEAT_W-1:0]);
+
+  // --------------------------------------------------------------------------
   // AW and W, driven together from one register stage
   // --------------------------------------------------------------------------
   logic      aw_valid_q;
@@ -92,16 +131,23 @@ module aks_rw_write_port
   rw_write_t out_q;
   logic      aw_hold;
   logic      w_hold;
+  logic      out_load;
+  logic      out_valid;
 
+  // A blind write goes ahead of the modify-stage writes, whose places are
+  // reserved, so a fill or publish never waits behind them
   assign aw_hold   = aw_valid_q && !m_axi_awready_i;
   assign w_hold    = w_valid_q && !m_axi_wready_i;
-  assign queue_pop = queue_valid && !aw_hold && !w_hold;
+  assign blind_pop = blind_valid && !aw_hold && !w_hold;
+  assign queue_pop = queue_valid && !blind_valid && !aw_hold && !w_hold;
+  assign out_load  = blind_pop || queue_pop;
+  assign out_valid = aw_valid_q || w_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       w_valid_q  <= 1'b0;
-    end else if (queue_pop) begin
+    end else if (out_load) begin
       aw_valid_q <= 1'b1;
       w_valid_q  <= 1'b1;
     end else begin
@@ -111,8 +157,8 @@ module aks_rw_write_port
   end
 
   always_ff @(posedge clk_i) begin
-    if (queue_pop) begin
-      out_q <= queue_head;
+    if (out_load) begin
+      out_q <= blind_valid ? blind_out : queue_head;
     end
   end
 
@@ -155,12 +201,15 @@ module aks_rw_write_port
   assign b_valid_o      = b_valid_q;
   assign b_ctx_o        = b_ctx_q;
   assign b_error_o      = b_error_q && b_valid_q;
-  assign empty_o        = !queue_valid && !aw_valid_q && !w_valid_q && (reserved_q == '0);
+  assign empty_o        = !queue_valid && !blind_valid && !out_valid && (reserved_q == '0);
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
   `AKS_ASSERT(push_has_room_a, push_i |-> queue_ready)
+  `AKS_ASSERT(blind_push_has_room_a, blind_push_i |-> blind_ready)
+  `AKS_ASSERT(blind_push_staged_a, blind_push_i |-> blind_staged_i)
+  `AKS_ASSERT(blind_lanes_a, blind_valid |-> blind_head.lanes != '0)
   `AKS_ASSERT(reservations_bounded_a,
               32'(level) + 32'(reserved_q) + 32'(staged_i) <= WRITE_QUEUE_DEPTH)
   `AKS_ASSERT_NEVER(finish_unreserved_a, finish_i && reserved_q == '0 && !reserve_i)
