@@ -11,8 +11,12 @@
 -- so write responses keep their order only within one beat and one AWID.
 -- Commands come from a scripted FIFO chosen at reset.
 --
--- Scope left out: the write queues of the ports are one queue, and lookups
--- are not modelled. Two contexts stand for four. Memory errors and
+-- Blind writes (fill, pointer and collapse) go through a blind queue of their
+-- own, which AW and W take ahead of the write queue.
+--
+-- Scope left out: the write queues of the ports are one queue, and so are
+-- the blind queues. A read of e takes a write-buffer entry, which the RTL
+-- does not need. Lookups are not modelled. Two contexts stand for four. Memory errors and
 -- group exhaustion are left to the message-level model, as are the epoch
 -- tracker and the default route.
 
@@ -22,6 +26,7 @@
 const
   NCTX    : 2;                   -- command contexts
   NWB     : 2;                   -- write-buffer entries
+  NBQ     : 2;                   -- blind queue
   NARQ    : 2;                   -- update read queue
   NMW     : 3;                   -- writes held by the memory
   NVISIT  : 2;                   -- visit-list places per context
@@ -34,6 +39,8 @@ type
   WbId    : 0..NWB-1;
   WbSel   : 0..NWB;              -- NWB selects none
   WbCount : 0..NWB;
+  BqIdx   : 0..NBQ-1;
+  BqCount : 0..NBQ;
   ArqIdx  : 0..NARQ-1;
   ArqCount: 0..NARQ;
   MwIdx   : 0..NMW-1;
@@ -107,12 +114,15 @@ type
     hz_q     : boolean;
     ctx      : array[CtxId] of Context;
     rr       : CtxId;
+    rrw      : CtxId;                    -- blind write arbiter
     wb       : array[WbId] of WbEntry;
     at_mem   : array[WbId] of boolean;   -- read accepted by the memory
     arq      : array[ArqIdx] of WbId;
     arq_n    : ArqCount;
     wq       : array[WbId] of WbId;
     wq_n     : WbCount;
+    bq       : array[BqIdx] of MemWrite;
+    bq_n     : BqCount;
     mw       : array[MwIdx] of MemWrite;
     mw_n     : MwCount;
     rsp      : RBeat;
@@ -241,15 +251,6 @@ begin
   return NWB;
 end;
 
--- Entry free at the last edge and not taken in this cycle
-function free_both(n: State): WbSel;
-begin
-  for k: WbId do
-    if s.wb[k].st = WB_FREE & n.wb[k].st = WB_FREE then return k; end;
-  end;
-  return NWB;
-end;
-
 function ctx_quiet(c: Context): boolean;
 begin
   return c.rd_out = 0 & c.wr_out = 0 &
@@ -261,6 +262,16 @@ begin
   assert n.wq_n < NWB "write queue overflow";
   n.wq[n.wq_n] := k;
   n.wq_n := n.wq_n + 1;
+end;
+
+procedure bq_push(var n: State; c: CtxId; bt: Beat; data: Line; strb: Strb);
+begin
+  assert n.bq_n < NBQ "blind queue overflow";
+  n.bq[n.bq_n].ctx := c;
+  n.bq[n.bq_n].beat := bt;
+  n.bq[n.bq_n].data := data;
+  n.bq[n.bq_n].strb := strb;
+  n.bq_n := n.bq_n + 1;
 end;
 
 procedure idle_ctx(var c: Context);
@@ -289,7 +300,7 @@ ruleset r: WbSel; b: MwSel; aw: boolean do
     s.done < NCMD &
     (r = NWB | s.at_mem[r]) &
     (b = NMW | may_return(b)) &
-    (!aw | (s.wq_n > 0 & s.mw_n < NMW))
+    (!aw | ((s.wq_n > 0 | s.bq_n > 0) & s.mw_n < NMW))
   ==>
   var n: State;
       k: WbSel;
@@ -422,8 +433,18 @@ ruleset r: WbSel; b: MwSel; aw: boolean do
       end;
     end;
 
-    -- AW and W from the head of the write queue
-    if aw then
+    -- AW and W from the head of the blind queue, else of the write queue
+    if aw & s.bq_n > 0 then
+      n.mw[n.mw_n] := s.bq[0];
+      n.mw_n := n.mw_n + 1;
+      for m: BqIdx do
+        if m + 1 < s.bq_n then
+          n.bq[m] := s.bq[m + 1];
+        end;
+      end;
+      undefine n.bq[s.bq_n - 1];
+      n.bq_n := s.bq_n - 1;
+    elsif aw then
       k := s.wq[0];
       c := s.wb[k].ctx;
       n.mw[n.mw_n].ctx := c;
@@ -460,7 +481,32 @@ ruleset r: WbSel; b: MwSel; aw: boolean do
       n.arq_n := s.arq_n - 1;
     end;
 
-    -- Beat operation of one context, round robin, group beats first
+    -- Blind fill write of one context, round robin
+    picked := NCTX;
+    for step: CtxId do
+      c := (s.rrw + step) % NCTX;
+      if picked = NCTX & s.ctx[c].phase != PH_IDLE & s.ctx[c].blind then
+        alias y: s.ctx[c] do
+          for bt: Beat do
+            if picked = NCTX & !is_fl(bt) & y.grp_todo[bt] & n.bq_n < NBQ then
+              picked := c;
+              n.ctx[c].grp_todo[bt] := false;
+              for l: Lane do
+                strb[l] := true;
+                fresh[l] := bt = BT_G0 ? y.cmd.route : y.parent;
+              end;
+              bq_push(n, c, bt, fresh, strb);
+              n.ctx[c].wr_out := n.ctx[c].wr_out + 1;
+            end;
+          end;
+        end;
+      end;
+    end;
+    if picked != NCTX then
+      n.rrw := (picked + 1) % NCTX;
+    end;
+
+    -- Read of one context, round robin, group beats first
     k := free_wb(s);
     picked := NCTX;
     if k != NWB then
@@ -469,26 +515,16 @@ ruleset r: WbSel; b: MwSel; aw: boolean do
         if picked = NCTX & s.ctx[c].phase != PH_IDLE then
           alias y: s.ctx[c] do
             for bt: Beat do
-              if picked = NCTX & !is_fl(bt) & y.grp_todo[bt] &
-                 (y.blind | n.arq_n < NARQ) then
+              if picked = NCTX & !is_fl(bt) & y.grp_todo[bt] & !y.blind &
+                 n.arq_n < NARQ then
                 picked := c;
                 n.ctx[c].grp_todo[bt] := false;
                 n.wb[k].ctx := c;
                 n.wb[k].beat := bt;
-                if y.blind then
-                  n.wb[k].st := WB_WRITE;
-                  for l: Lane do
-                    n.wb[k].strb[l] := true;
-                    n.wb[k].data[l] := bt = BT_G0 ? y.cmd.route : y.parent;
-                  end;
-                  n.ctx[c].wr_out := n.ctx[c].wr_out + 1;
-                  wq_push(n, k);
-                else
-                  n.wb[k].st := WB_READ;
-                  n.arq[n.arq_n] := k;
-                  n.arq_n := n.arq_n + 1;
-                  n.ctx[c].rd_out := n.ctx[c].rd_out + 1;
-                end;
+                n.wb[k].st := WB_READ;
+                n.arq[n.arq_n] := k;
+                n.arq_n := n.arq_n + 1;
+                n.ctx[c].rd_out := n.ctx[c].rd_out + 1;
               end;
             end;
             for bt: Beat do
@@ -516,23 +552,18 @@ ruleset r: WbSel; b: MwSel; aw: boolean do
     end;
 
     -- Pointer and collapse writes are blind writes of lane 0 of F0
-    k := free_both(n);
     for cc: CtxId do
       alias y: s.ctx[cc] do
-        if k != NWB &
+        if n.bq_n < NBQ &
            ((y.phase = PH_FILL & ctx_quiet(y)) |
             (y.phase = PH_COLLAPSE & ctx_quiet(y) & !y.deeper)) then
-          n.wb[k].st := WB_WRITE;
-          n.wb[k].ctx := cc;
-          n.wb[k].beat := BT_F0;
-          n.wb[k].data[0] := y.phase = PH_FILL ? EN_EXT : y.cmd.cover_route;
-          n.wb[k].data[1] := EN_NONE;
-          n.wb[k].strb[0] := true;
-          n.wb[k].strb[1] := false;
+          fresh[0] := y.phase = PH_FILL ? EN_EXT : y.cmd.cover_route;
+          fresh[1] := EN_NONE;
+          strb[0] := true;
+          strb[1] := false;
+          bq_push(n, cc, BT_F0, fresh, strb);
           n.ctx[cc].wr_out := n.ctx[cc].wr_out + 1;
           n.ctx[cc].phase := y.phase = PH_FILL ? PH_PTR : PH_COLL_PTR;
-          wq_push(n, k);
-          k := free_both(n);
         end;
       end;
     end;
@@ -659,6 +690,8 @@ ruleset scenario: 0..2 do
       idle_ctx(s.ctx[c]);
     end;
     s.rr := 0;
+    s.rrw := 0;
+    s.bq_n := 0;
     for k: WbId do
       s.wb[k].st := WB_FREE;
       s.at_mem[k] := false;
@@ -678,6 +711,11 @@ invariant "write-buffer entries match the reads and writes that own them"
   forall c: CtxId do
     s.ctx[c].phase = PH_IDLE ->
       forall k: WbId do !(s.wb[k].st != WB_FREE & s.wb[k].ctx = c) end
+  end;
+
+invariant "blind queue entries belong to busy contexts"
+  forall k: BqIdx do
+    k < s.bq_n -> s.ctx[s.bq[k].ctx].phase != PH_IDLE
   end;
 
 invariant "overlapping commands never run together"
