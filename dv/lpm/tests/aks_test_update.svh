@@ -2683,9 +2683,26 @@
     end
     u_update_monitor.report("fill contention");
     print_publish_figure("update_fill_contention");
+    print_contention_rounds();
     u_update_monitor.latency_check = 0;
     update_finish();
   endtask
+
+  // Worst add of the rounds whose read of e is answered before the range
+  // adds' group reads, and of those where it is answered after them
+  function automatic void print_contention_rounds();
+    longint worst[2];
+    longint over;
+    worst = '{0, 0};
+    foreach (u_update_monitor.publish_log[index]) begin
+      if (u_update_monitor.publish_log[index].failed || !u_update_monitor.publish_log[index].exact) continue;
+      over = longint'(u_update_monitor.publish_log[index].elapsed) -
+          longint'(u_update_monitor.publish_log[index].read_latency + u_update_monitor.publish_log[index].fill_latency +
+                   u_update_monitor.publish_log[index].pointer_latency);
+      if (over > worst[index % 2]) worst[index % 2] = over;
+    end
+    $display("FIGURE update_fill_contention_rounds e_first=%0d e_after=%0d", worst[0], worst[1]);
+  endfunction
 
   function automatic void print_publish_figure(string title);
     int unsigned timed;
