@@ -243,9 +243,10 @@ on any port.
 * A lookup read owns its slot. A first-level response that turns into a
   group read lands in the re-issue FIFO, which has room for every slot of
   its bank.
-* An update read owns a place in the write queue of its beat's port, taken
-  when it issues, and the modify stage accepts one update response every
-  cycle without waiting.
+* An update read of a first-level or group beat owns a place in the write
+  queue of its beat's port, taken when it issues, and the modify stage
+  accepts one update response every cycle without waiting. A read of e never
+  writes, so it owns no place.
 * A read of a first-level beat by an update also owns one entry of its
   context's list of groups to visit, which holds the up to eight groups of
   one beat. A context issues the reads of groups on its list ahead of
@@ -328,27 +329,38 @@ reservation return, and any lost-group event.
 4.3 Datapath
 ------------
 
-A round-robin arbiter among the contexts takes one beat operation per cycle
-into the beat stage, a register that holds the granted operation and its
+Two round-robin arbiters among the contexts take beat operations, one for
+update reads and one for blind writes (fill, pointer and collapse). A
+context offers one operation at a time, so at most one of them grants it,
+and a cycle can grant one read and one blind write. Each arbiter feeds a
+stage of its own, a register that holds the granted operation and its
 context number. The context counts the operation as issued from the cycle
-of its grant, so an operation in the beat stage always completes, even
-after its context has seen an error. From the beat stage a read passes a
-register slice into the read scheduler's update queue, and its beat, port,
-kind and lanes are written into a read table indexed by the read tag.
-Blind writes (fill, pointer and collapse) go from the beat stage straight
-into the write queue. A quad is pushed into all four write queues in the
-same cycle. Each port's beat is the quad's beat with bits [1:0] set to the
-port XOR the port of beat 4k, and its data is formed after the beat stage
-by comparing each entry index with the route's range. A blind write yields
-its port to the modify stage in a cycle when both would push. A quad yields
-in every cycle in which the modify stage pushes, whatever the port. The
-arbiter grants nothing while the beat stage is held.
+of its grant, so a granted operation always completes, even after its
+context has seen an error.
 
-Every operation needs room in the write queue of its beat's port (eight
-entries), and a quad needs room in all four. The room check counts the
-operation held in the beat stage, a quad on every port, and an update read
-reserves its place when it leaves the beat stage, so the modify stage never
-waits for the queue.
+From the read stage a read passes a register slice into the read
+scheduler's update queue, and its beat, port, kind and lanes are written
+into a read table indexed by the read tag. The read arbiter grants nothing
+while the read stage is held by a full slice.
+
+The write stage moves in the next cycle into the blind queues, one of four
+entries for each port. A quad is pushed into all four in the same cycle.
+Each port's beat is the quad's beat with bits [1:0] set to the port XOR the
+port of beat 4k. A blind queue entry holds the beat, its lanes and the
+fill fields (base entry, route entry, first and last entry of the range),
+and its data is formed as it is loaded into the AW and W register, by
+comparing each entry index with the range. A pointer or collapse write
+carries its entry as both base and route. The write unit loads a blind
+write ahead of a modify-stage write, so a fill or pointer write never waits
+behind an update read, a modify-stage write or a reservation.
+
+A read of a first-level or group beat needs room in the write queue of its
+beat's port (eight entries). The room check counts the read held in the
+read stage, and the read reserves its place when it leaves the read stage,
+so the modify stage never waits for the queue. A read of e never writes,
+so it needs no room and reserves nothing. A blind write needs room in the
+blind queue of its beat's port, and a quad in all four, counting the write
+held in the write stage.
 
 The modify stage (aks_rw_modify) takes one update response per cycle,
 round-robin over the four response lanes, and registers it. It applies the
@@ -357,8 +369,10 @@ group pointer in the same beat is neither changed nor listed for a visit.
 The outcome is registered in the next cycle: the report to the context (read
 error, changed, count of entries deeper than 24, the groups found, and the
 entry read for a read of e) and, when an entry changed and the context has
-seen no error, the write with strobes on the changed entries. A beat without
-a change frees its reservation.
+seen no error, the write with strobes on the changed entries. Every
+response of a first-level or group read returns its place. A write that the
+modify stage pushes takes the place in the queue, and a beat without a
+change, or a write dropped after its context's error, frees it.
 
 Each port's write unit (aks_rw_write_port) raises AW and W together from one
 register stage, with AWID set to the context number. BREADY is held high,
@@ -386,9 +400,13 @@ tabled in the Aksu-LPM Interface Specification, section 8.2.
 A group-creating add is timed from the CMD_PUSH write to the B handshake of
 its pointer write. Its target is the latency of the read of e, plus the
 largest latency among the 32 fill writes, plus the latency of the pointer
-write, plus 64 cycles. The budget of a single add beyond those latencies is
+write, plus 64 cycles. The steps of a single add beyond those latencies are
 given below, counted from the later of the AW and W handshakes of the
-CMD_PUSH write.
+CMD_PUSH write. The figures assume that the add starts in an idle context
+as soon as it reaches the FIFO head, with no default-route command waiting
+at the issue stage, and that the memory holds ARREADY, AWREADY and WREADY
+high. The conditions of the Interface Specification, section 10, don't
+exclude these holds.
 
 =============================================================  ======
 Step                                                           Cycles
@@ -396,51 +414,98 @@ Step                                                           Cycles
 Host write performed, command pushed into the command FIFO     1
 FIFO head loaded into the issue register                       1
 Range overlap registered, command started in a context         2
-Beat arbitration, read of e                                    1
-Beat stage and update read slice into the port's update queue  2
+Read arbitration, read of e                                    1
+Read stage and update read slice into the port's update queue  2
 Queue arbitration, ID and AR register slice, AR handshake      2
 ID table read, lane select and response register               2
 Modify stage lane arbitration and outcome register             2
 Report of e to the context                                     1
 Allocation from the prefetch register                          1
 Eight fill quads granted, one per cycle                        8
-Beat stage, write queue and AW register of the last fill       3
+Write stage, blind queue and AW register of the last fill      3
 B register, count returned to the context                      1
 Write count seen at zero                                       1
-Beat arbitration, pointer write                                1
-Beat stage, write queue and AW register of the pointer write   3
-Grants lost to lookup reads, other contexts and modify pushes  5
+Write arbitration, pointer write                               1
+Write stage, blind queue and AW register of the pointer write  3
+Lookup reads ahead of the read of e at AR and in the R path    5
 Total                                                          37
 =============================================================  ======
 
-Without contention the add takes 32 cycles beyond its memory latencies. A
-cycle is lost when a lookup read takes the port arbiter ahead of the read of
-e, when the R register slice is still full with a lookup beat, when another
-context takes a beat grant, or when the beat stage is held for a
-modify-stage write. A quad is held by a modify-stage write to any port. The
-five cycles of the table are an allowance for these losses, not a bound.
-The worst case measured by make test is 35 cycles, in update_throughput on
-aks_lpm_vrf. The update_latency_40 and update_latency_250 tests measure 33
-to 34 cycles in both builds.
+Without contention the add takes 32 cycles beyond its memory latencies.
+The last row is an allowance for lookups at the specified load, not a
+bound. The contention that other contexts can add is bounded as follows.
 
-The beat arbiter is shared round-robin by the contexts, so fills that run at
-once share its grants. Four reads of e answered in the same cycle pass the
-modify stage one per cycle, so their fills start within a few cycles of each
-other. The last to finish also waits for the 24 quads of the other three and
-up to three pointer grants, about 61 of the 64 cycles. The
+* Fill and pointer writes. They share their arbiter, their stage and the
+  blind queues only with the blind writes of other contexts. Update reads
+  have their own arbiter and stage, a modify-stage write never enters a
+  blind queue, and the write unit loads a blind write ahead of a
+  modify-stage write. With AWREADY and WREADY high a blind queue is emptied
+  one entry per cycle, so it holds at most one entry besides the write in
+  the write stage, and its room check never fails. The write arbiter is
+  round robin over four contexts, so each quad and the pointer write waits
+  for at most three other blind writes. The eight quads are therefore
+  granted within 8 + 3 x 8 = 32 cycles and the pointer write within 4, and
+  within 8 and 1 when no other context has a blind write. Update reads and
+  modify-stage writes of other contexts never delay them.
+* Read of e to its AR handshake. It never waits for write-queue room. Ahead
+  of it can be at most ten update reads of other contexts: three granted
+  before it by the read arbiter, one in the read stage, two in the update
+  read slice and four in its port's update queue. Each takes one AR turn of
+  its port before the read of e moves on. The read scheduler's arbiter
+  serves the update queue in the next AR when no lookup read waits, and in
+  the third AR at worst. The read stage and the slice are shared by the
+  four ports, so lookups on any port that the other contexts read can slow
+  it, not only lookups on the port of e.
+* Response of e to the modify stage. Beats further back in the memory
+  delay its first RVALID and count as memory latency. After its first
+  RVALID at most four beats are ahead of it in its port's R path (the R
+  slice, the ID table stage and the response register). Each waits at most
+  four cycles for the modify stage's lane arbiter, or a lookup beat for its
+  bank in the completion buffer, and the response of e waits at most three
+  more, 19 cycles in all.
+
+These sources can act on one add together. The table below sums those that
+can.
+
+=====================================================  =======  ======
+Case                                                   Cycles   Target
+=====================================================  =======  ======
+One add, lookups at the specified load                 37       64
+Three other adds fill at once, all reads of e          62       64
+answered in one cycle (32 + 3 + 24 + 3)
+Other contexts run range updates, one AR turn per      61       64
+read ahead (32 + 10 + 19)
+Three other adds fill at once, and the response of e   75       64
+waits behind four lookup beats that lose their bank,
+so its fill is the last to start (32 + 40 + 3)
+Lookups keep both lookup queues of a port busy that    79       64
+the update reads of other contexts use, ten reads
+ahead of the read of e (32 + 28 + 19)
+=====================================================  =======  ======
+
+In the fourth case the other adds' reads of e are answered just as the
+response of e leaves a congested R path, so their reports come first and
+the add's eight quads follow the other 24. With two other adds instead of
+three the same case gives about 66 cycles. Round robin cannot meet the
+target there, because with four fills at once 24 of the 32 spare cycles go
+to the other fills' port bandwidth. The fourth and fifth cases are above the
+target, and dv/lpm/known_issues.txt lists them.
+
+The measured figures are the worst of make test. The update_latency_40 and
+update_latency_250 tests measure 33 to 35 cycles in both builds. The
 update_fill_aligned test answers the reads of e of four adds in the same
-cycle and measures at most 56 cycles in both builds. The update_fill_overlap
-test pushes two and four adds back to back at a fixed memory latency of 100
-cycles. Their CMD_PUSH writes reach the block 20 to 30 cycles apart, longer
-than a fill of eight grants, so at that latency their fills don't meet, and
-it measures at most 33 cycles in both builds.
-
-The budget does not bound an add whose fill runs while the other three
-contexts run range updates whose every read changes its beat. Their
-modify-stage writes can hold a quad in the beat stage for up to 24 cycles,
-and round robin then gives the fill one grant in four, so the add can take
-about 80 cycles beyond its memory latencies. This case is listed in
-dv/lpm/known_issues.txt.
+cycle and measures 56 cycles in both builds. The update_fill_overlap test
+pushes two and four adds back to back at a fixed memory latency of 100
+cycles, and their fills don't meet, so it measures 33 cycles. The
+update_fill_contention test runs three range adds of /25 to /28 in existing
+groups beside each group-creating add, with every group read changing its
+beat. Their first eight group reads each are answered one cycle after the
+read of e, which then meets their modify-stage writes, or one cycle before
+it, so that the response of e waits behind theirs. It measures at most 33
+cycles in the first kind of round and 49 in the second, where the response
+of e waits at the modify stage. Before the read and write arbiters were
+split, the same test measured 76 and 77 cycles in the two builds. No test
+runs the fourth or fifth case.
 
 5 Groups and Epochs
 ===================
@@ -567,17 +632,21 @@ vector, the ID tables, the summary find-first and the range comparators are
 read through registered stages. Lookup responses pass a register slice per
 port between the read scheduler and the completion buffer (section 2.4).
 
-The beat operation that the range-write arbiter grants is registered before
-it fans out to the read table and the four write queues. The beats and data
-of a quad fill are formed from that register, with two 8-bit compares per
-entry and a 2-bit XOR of the registered port per write queue. A context adds
+Each beat operation that a range-write arbiter grants is registered before
+it fans out to the read table or the four blind queues. The beat of each
+port's share of a quad is formed from the write stage register with a
+2-bit XOR of the registered port, and its data between the blind queue and
+the AW and W register, with two 8-bit compares per entry. A context adds
 the writes of a granted operation to its write count one cycle after the
 grant, from a register, so the grant ends at that register and not in the
 count's adder. Every wait for a zero count also checks the register. A
 context's visit list stores, with each group, the group's share of the port
-interleave, folded when the list is written. The port of a group read, and
-of a fill quad, therefore needs no fold between the context and the
-arbiter.
+interleave, folded when the list is written. The port of a group read
+from the list therefore needs no fold of the group between the context and
+the arbiter. The port of a group read or fill quad of a longer-than-/24
+command is folded from the context's group register. The write arbiter
+does not use a quad's port, because a quad needs room in all four blind
+queues.
 
 9 Reset
 =======
@@ -605,8 +674,9 @@ Model                 Configuration                               States      Re
 aks_update_protocol   Two lookups (one per stream), two groups,   4,462,220   No error
                       quarantine depth 2, command FIFO of 1, any
                       write may return SLVERR
-aks_rmw_pipeline      Two contexts, write buffer of 2, three      748         No error
-                      scripted scenarios of four commands
+aks_rmw_pipeline      Two contexts, write buffer of 2, blind      724         No error
+                      queue of 2, three scripted scenarios of
+                      four commands
 ====================  ==========================================  ==========  =========
 
 10.1 Message-level model
@@ -650,7 +720,9 @@ the previous edge. The table is two first-level beats of two entries each
 and one group of two beats, reached from one entry. The memory answers any
 read and returns any write response in any cycle and may refuse AW and W.
 Every beat is taken to sit on its own port, so B responses keep their order
-only within one beat and one AWID. It checks that no write is lost, that the
+only within one beat and one AWID. Fill, pointer and collapse writes pass a
+blind queue of their own, which AW and W take ahead of the write queue, and
+a blind write and a read can be granted in one cycle. It checks that no write is lost, that the
 pointer and collapse writes follow the B responses of the writes they
 depend on, that overlapping commands never run together, that the
 write-buffer entries match the reads and writes that own them, that the
@@ -659,7 +731,9 @@ every command can complete.
 
 It leaves out the following:
 
-* The four write queues are one queue, and two contexts stand for four.
+* The four write queues are one queue, the four blind queues are one
+  queue, and two contexts stand for four.
+* A read of e takes a write-buffer entry, which the RTL does not need.
 * Lookups, memory errors, group exhaustion, the epoch tracker and the
   default route, which the message-level model covers.
 
@@ -700,8 +774,9 @@ The models also fixed these points, which the RTL follows:
   been read, and before it waits for the group's B responses.
 * After a pointer write error, e points to the group when it is extended
   with that group index.
-* Every beat operation, the read of e and the blind writes included, needs
-  a write-queue place before it issues, and the modify stage never stalls.
+* Every first-level or group read needs a write-queue place before it
+  issues, and every blind write a place in a blind queue, so the modify
+  stage never stalls. A read of e never writes and needs no place.
 * Groups to visit are taken only from entries inside the command's range.
 * Pointer and collapse writes wait for the B responses themselves, because
   the beats of one context go to different ports and AXI ordering by ID
@@ -826,3 +901,25 @@ The following were not run or not checked:
 * A fill held behind range updates of the other three contexts can miss the
   update latency target (section 4.5). The case was worked through the
   design, and no test runs it.
+
+12.2 Since release 1.0
+----------------------
+
+After release 1.0 the range-write engine was changed so that update reads
+and blind writes have arbiters and stages of their own, each port has a
+blind queue that AW and W take first, and the read of e takes no
+write-queue place (sections 4.3 and 4.5). The fill held behind range
+updates of the other contexts, the last item above, no longer misses the
+target, and update_fill_contention runs the case. The following were run on
+the changed RTL, each to a pass:
+
+* make lint, make test, make elab, make coverage, make formal and make
+  mutants, the targets of make ci, each on its own.
+* make synth: both tops at full size.
+* make pnr: as for release 1.0.
+* make model, with the pipeline model of section 10.2 changed to hold the
+  blind queue.
+
+The following were not run on the changed RTL: make equiv-synth and make
+exhaustion-full. The cases of section 4.5 whose bound is above the target are listed
+in dv/lpm/known_issues.txt.

@@ -129,12 +129,60 @@ No.  Failing case                                    Severity         Fix       
      so each fill of 32 beats takes up to 128
      cycles, and the adds measured 92 and 95
      cycles beyond their memory latencies.
-16   Contexts 1 to 3 run range updates whose every   Target missed    None yet. Priority for fill and pointer       Not covered, listed in
-     read changes its beat, with eight reads each                     writes in the beat arbiter, and a second      dv/lpm/known_issues.txt (fill_contention)
-     outstanding. Their 24 responses reach the                        push port on each write queue in place of
-     modify stage one per cycle and hold context                      the yield, would bound it.
-     0's first fill quad in the beat stage for 24
-     cycles, and round robin then grants its other
+16   Contexts 1 to 3 run range updates whose every   Target missed    Blind writes have their own arbiter, stage    update_fill_contention, in both builds
+     read changes its beat, with eight reads each                     and a four-entry queue per port, loaded into  and both simulators
+     outstanding. Their 24 responses reach the                        AW and W ahead of modify-stage writes, so
+     modify stage one per cycle and hold context                      update reads and modify-stage writes never
+     0's first fill quad in the beat stage for 24                     delay a fill or pointer write (Aksu-LPM
+     cycles, and round robin then grants its other                    Microarchitecture, section 4.5).
      quads one cycle in four. The add takes about
      80 cycles beyond its memory latencies.
+===  ==============================================  ===============  ============================================  ========================================
+
+4 Split of Update Reads and Blind Writes
+========================================
+
+Row 16 was fixed by giving blind writes an arbiter, a stage and a queue per
+port of their own (Aksu-LPM Microarchitecture, sections 4.3 and 4.5). The
+change was reviewed against the requirements, the Aksu-LPM Interface
+Specification and the changed microarchitecture by working concrete cases
+through it. The faults found are listed in the table below. The quad bound,
+the blind queue room, the fill data, the write order of one context and
+between contexts, the deadlock rule, memory errors on every kind of access,
+reset in mid-operation and the lookup targets were worked and hold.
+
+===  ==============================================  ===============  ============================================  ========================================
+No.  Failing case                                    Severity         Fix                                           Covered by
+===  ==============================================  ===============  ============================================  ========================================
+17   Three other group-creating adds fill at once,   Target missed    None yet. Section 4.5 now sums the sources    Not covered, listed in
+     and the response of e waits behind four lookup                   that can act together. Ordering the blind-    dv/lpm/known_issues.txt (update_bound)
+     beats that lose their bank, so the add's fill                    write arbiter by each add's delay so far
+     starts last and follows the other 24 quads.                      would address it.
+     The bound is 75 cycles, and about 66 with two
+     other adds.
+18   Lookups keep both lookup queues of a port       Target missed    None yet. A path for reads of e to each       Not covered, listed in
+     busy, and ten update reads of other contexts                     port's AR arbiter, ahead of the lookup        dv/lpm/known_issues.txt (update_bound)
+     for that port are ahead of the read of e in                      queues and outside the shared update read
+     the shared read stage, slice and update queue.                   slice, would address it.
+     The read of e issues 28 cycles late and the
+     bound is 79 cycles.
+19   The conditions of the update latency target     Target           None in the design. Section 4.5 states the    None
+     admit an add that waits for a context behind    unverifiable     conditions its figures assume. The Interface
+     four long commands, behind a default-route      in those cases   Specification is unchanged.
+     command waiting for its marker, or for AWREADY
+     held low by the memory.
+20   The Interface Specification budgets 37 cycles   Inconsistent     Section 4.5 keeps the allowance of five       update_latency_40, update_latency_250
+     for an add, and section 4.5 summed to 32,       text             cycles for lookups, so the budget is 37, and
+     while the tests measure 33 to 35.                                states that it is an allowance.
+21   Sections 8 and 10.3 described the fold of a     Inconsistent     Text corrected. Section 12.2 records the      None
+     fill quad's port and a write-queue place for    text             change.
+     every beat operation as before the split.
+22   The pipeline model held blind writes in the     Check missing    aks_rmw_pipeline holds a blind queue taken    make model (aks_rmw_pipeline)
+     write buffer, so the blind queue and its                         ahead of the write queue and separate read
+     blind-first order were not model-checked.                        and blind-write grants. A read of e still
+                                                                      takes a write-buffer entry in the model.
+23   The text freed a write-queue place only for a   Hang if built    Text corrected. The RTL returns the place at  update_group_read_error,
+     beat without a change, so a write dropped       as written       every first-level or group response, with     update_access_errors
+     after its context's error would hold its place                   or without a write.
+     for good.
 ===  ==============================================  ===============  ============================================  ========================================
