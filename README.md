@@ -125,7 +125,9 @@ Software sees the block through the register header
 Aksu-LPM is at release 1.0; the BUILD register reads version 0x0100. Both tops were
 synthesized, placed and routed whole at full size by `make pnr`, and their
 figures are in the measured results below. What was run for the release and
-what was not is listed in doc/lpm/design.rst, section 12.1.
+what was not is listed in doc/lpm/design.rst, section 12.1. The range-write
+engine has changed since then, and the figures below are those of the
+changed RTL (doc/lpm/design.rst, section 12.2).
 
 ### Features
 
@@ -153,31 +155,33 @@ make target that measured each.
 | Keys accepted per cycle, 100,000 keys, latency 40 to 250, 30% in groups, aks_lpm_single | 0.98 | 1.0000 | `make test` (throughput) |
 | The same, aks_lpm_vrf, both streams | 0.98 | 1.0000 | `make test` (throughput) |
 | The same, aks_lpm_vrf, one stream alone | 0.98 | 0.9985 to 0.9988 | `make test` (throughput_one) |
-| The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9987 | `make test` (update_throughput, update_throughput_one) |
+| The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9985 | `make test` (update_throughput, update_throughput_one) |
 | Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 12 | `make test` (latency) |
 | Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 33 to 35 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
 | The same, two and four group-creating adds pushed back to back, single / vrf | 64 | 33 / 33 | `make test` (update_fill_overlap) |
 | The same, four group-creating adds whose fills start in one cycle, single / vrf | 64 | 56 / 56 | `make test` (update_fill_aligned) |
-| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +347 / +264 ps | `make synth` |
-| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1316 / +1965 ps | `make pnr` |
-| The same, vrf | 0 ps | +1323 / +1963 ps | `make pnr` |
-| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +65.7 / +22.7 ps | `make pnr` |
-| The same, vrf | 0 ps | +60.3 / +19.7 ps | `make pnr` |
+| The same, beside range updates of the other three contexts whose every read changes its beat, single / vrf | 64 | 47 / 49 | `make test` (update_fill_contention) |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +266 / +397 ps | `make synth` |
+| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1333 / +1958 ps | `make pnr` |
+| The same, vrf | 0 ps | +1328 / +1960 ps | `make pnr` |
+| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +64.1 / +16.7 ps | `make pnr` |
+| The same, vrf | 0 ps | +62.8 / +21.3 ps | `make pnr` |
 | Unrouted nets and router DRC violations, single / vrf | 0 | 0 and 0 / 0 and 0 | `make pnr` |
-| Standard cells after routing, single / vrf | | 224,807 / 233,595 | `make pnr` |
-| Standard-cell area, single / vrf | | 31,196 / 32,510 µm² | `make pnr` |
+| Standard cells after routing, single / vrf | | 234,234 / 239,129 | `make pnr` |
+| Standard-cell area, single / vrf | | 32,513 / 33,377 µm² | `make pnr` |
 | Macros, each top | | 14 (6,445 µm²) | `make pnr` |
-| Core utilization, single / vrf | | 49.1% / 49.3% | `make pnr` |
-| Routed wire length, single / vrf | | 1.20 m / 1.24 m | `make pnr` |
+| Core utilization, single / vrf | | 49.6% / 49.1% | `make pnr` |
+| Routed wire length, single / vrf | | 1.26 m / 1.25 m | `make pnr` |
 | Routed netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make pnr` |
 | static_group and reset from X on the synthesized netlist, single / vrf | pass | pass / pass | `make pnr` |
-| Line / branch coverage of the RTL | 90% | 98.7% / 96.9% | `make coverage` |
+| Line / branch coverage of the RTL | 90% | 98.8% / 96.6% | `make coverage` |
 | Mutants killed, of 30 | 28, at most two waived | 28 killed, 2 waived | `make mutants` |
 
-The update latency target is not met in one case that was worked through
-the design and is not yet tested: a fill that runs while the other three
-contexts run range updates whose every read changes its beat (fill_contention
-in dv/lpm/known_issues.txt).
+The design's bound on the update latency is above the target in two cases
+that the design review worked through and no test runs: three other
+group-creating adds filling while the read of e is held in the R path, and
+the read of e held behind other contexts' update reads while lookups keep a
+port's lookup queues busy (update_bound in dv/lpm/known_issues.txt).
 
 ### Known issues
 
