@@ -913,8 +913,9 @@ updates of the other contexts, the last item above, no longer misses the
 target, and update_fill_contention runs the case. The following were run on
 the changed RTL, each to a pass:
 
-* make lint, make test, make elab, make coverage, make formal and make
-  mutants, the targets of make ci, each on its own.
+* make ci: lint, elaboration, every unit and top-level test of both builds
+  in both simulators, coverage with its cover points, the formal proofs and
+  the mutants.
 * make synth: both tops at full size.
 * make pnr: as for release 1.0.
 * make model, with the pipeline model of section 10.2 changed to hold the
