@@ -26,6 +26,9 @@ COVERAGE_BLOCKS := lpm
 FORMAL_BLOCKS   := lpm
 BUILDS :=
 
+# Builds whose layout, equivalence checks and gate-level runs are set up
+SIGNOFF_BUILDS :=
+
 include tools/sim.mk
 include dv/common/dv.mk
 include $(foreach block,$(BLOCKS),dv/$(block)/$(block).mk)

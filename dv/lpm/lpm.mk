@@ -11,6 +11,8 @@ LPM_OUT := $(BUILD)/lpm
 LPM_BUILDS := single vrf
 BUILDS     += $(LPM_BUILDS)
 
+SIGNOFF_BUILDS += $(LPM_BUILDS)
+
 build_block_single := lpm
 build_top_single   := aks_lpm_single
 build_files_single := rtl/lpm/aks_lpm_single.f
