@@ -43,5 +43,5 @@ layout-%: synth-% layout-tools
 # ----------------------------------------------------------------------------
 # Every top, then the check of their reports
 # ----------------------------------------------------------------------------
-layout: $(addprefix layout-,$(BUILDS))
-	python3 $(PNR_CHECK) $(foreach build,$(BUILDS),$(call pnr_dir,$(build)))
+layout: $(addprefix layout-,$(SIGNOFF_BUILDS))
+	python3 $(PNR_CHECK) $(foreach build,$(SIGNOFF_BUILDS),$(call pnr_dir,$(build)))

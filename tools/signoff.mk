@@ -36,7 +36,7 @@ eq_command = python3 tools/equiv.py --top $(build_top_$(1)) --file-list $(build_
 # ----------------------------------------------------------------------------
 # Synthesized netlists
 # ----------------------------------------------------------------------------
-equiv-synth: $(addprefix equiv-synth-,$(BUILDS))
+equiv-synth: $(addprefix equiv-synth-,$(SIGNOFF_BUILDS))
 
 equiv-synth-%: synth-%
 	$(call eq_command,$*) --netlist $(call syn_netlist,$*) $(call eq_dir,$*)/synth-$*
@@ -44,7 +44,7 @@ equiv-synth-%: synth-%
 # ----------------------------------------------------------------------------
 # Routed netlists
 # ----------------------------------------------------------------------------
-equiv-routed: $(addprefix equiv-routed-,$(BUILDS))
+equiv-routed: $(addprefix equiv-routed-,$(SIGNOFF_BUILDS))
 
 equiv-routed-%: layout-%
 	$(call eq_command,$*) $(addprefix --ignore-cell ,$(EQ_LAYOUT_CELLS)) \
