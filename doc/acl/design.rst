@@ -419,14 +419,25 @@ starts when reset ends.
 8 What Was Run
 ==============
 
-The table below lists the checks of this design and where their results
-are recorded.
+The checks run on this RTL are listed in the table below, with their
+results. The figures are repeated with their targets in the README.
 
-===========  ===============================================  ==========
-Check        Scope                                            Result
-===========  ===============================================  ==========
-make lint    Lint of the RTL                                  See README
-make test    Unit and top-level tests                         See README
-make elab    Elaboration of the whole design by synthesis     See README
-make synth   Synthesis and timing at full size                See README
-===========  ===============================================  ==========
+============  ====================================================  ==============================================
+Check         Scope                                                 Result
+============  ====================================================  ==============================================
+make lint     Verilator -Wall and slang on aks_acl at 512 entries   Clean, with the common reset waiver only
+make test     Unit testbenches of the hit counters and the          96 runs passed, 0 failed
+              resolver, and the top-level tests in both
+              simulators (dv/acl/dv.mk)
+make elab     Latches, loops, undriven and multiply driven nets     Passed in the macro build, with the
+              of aks_acl                                            clock-gate cell and the RAM macros as black
+                                                                    boxes
+make synth    aks_acl at 512 entries, slow corner, 3.125 ns         +286 ps by the layout estimate, -31 ps on
+                                                                    tree stage T1 in the netlist timed without
+                                                                    buffer trees
+make mutants  The 30 rows of dv/acl/mutants/mutants.csv             30 killed, none waived
+============  ====================================================  ==============================================
+
+Line and branch coverage, formal proofs, layout, the equivalence check of
+a netlist and gate-level runs have not been run on the ACL. They are listed
+in the block's known-issues list.

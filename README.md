@@ -10,23 +10,24 @@ The table below lists the blocks.
 | Block    | Function                                                                      | Status         |
 |----------|-------------------------------------------------------------------------------|----------------|
 | Aksu-LPM | IPv4 longest-prefix match at one lookup per clock, with hitless route updates | Release 1.0    |
-| Aksu-ACL | Multi-field ACL classifier with hitless rule update                           | In development |
+| Aksu-ACL | Multi-field ACL classifier with hitless rule update                           | Built and tested, not yet released |
 
 ## Repository layout
 
 | Path              | Contents |
 |-------------------|----------|
-| `rtl/common/`     | Primitives of every block: FIFO, register slice, round-robin arbiter, find-first, RAM wrappers, reset synchronizer and assertion macros, and the lint waivers that apply to every block |
+| `rtl/common/`     | Primitives of every block: FIFO, register slice, round-robin arbiter, find-first, RAM wrappers, reset synchronizer, clock-gate wrapper and assertion macros, and the lint waivers that apply to every block |
 | `rtl/lpm/`        | Aksu-LPM units, packages, tops, file lists (`aks_lpm_single.f`, `aks_lpm_vrf.f`) and lint waivers |
+| `rtl/acl/`        | Aksu-ACL units, package, top and file list (`aks_acl.f`) |
 | `dv/common/`      | Bus-functional models of the blocks' ports (stream source, stream sink with backpressure, AXI4-Lite host), test settings, and the test and coverage summaries |
 | `dv/lpm/`         | Aksu-LPM testbench, tests, unit testbenches, cover points, proofs, gate-level runs, Murphi models, mutants, coverage waivers and known issues |
+| `dv/acl/`         | Aksu-ACL testbench, tests, unit testbenches of the hit counters and the priority resolver, mutants and known issues |
 | `dv/tests/cases/` | Test inputs written for the blocks |
 | `doc/lpm/`        | Aksu-LPM interface specification, design description and design review |
+| `doc/acl/`        | Aksu-ACL interface specification, design description and design review |
 | `sw/`             | Register headers |
 | `syn/`            | Constraints of each block, and the layout configuration with its hooks |
 | `tools/`          | Make includes and scripts of the synthesis, layout, simulation and equivalence tools |
-
-Aksu-ACL takes `rtl/acl/`, `dv/acl/` and `doc/acl/` in the same way.
 
 ## Build and test
 
@@ -43,14 +44,15 @@ block (`make lint-lpm`, `make test-lpm` and so on run one block alone).
 | Target          | What it does |
 |-----------------|--------------|
 | `make lint`     | Verilator -Wall and slang on each shipped build, waivers with their reasons in rtl/common/lint/waivers.vlt and in each block's lint folder (rtl/lpm/lint/waivers.vlt) |
-| `make test`     | The unit testbenches and every top-level test of each build in the simulator and in Verilator, with assertions on; one line per test of every block and a final line `N passed, N failed`. For Aksu-LPM these are the unit testbenches of the completion buffer and the range-write engine and the top-level tests of both builds, and static_group also runs on the RTL of the macro build with the behavioural macro models of dv/lpm/gls |
+| `make test`     | The unit testbenches and every top-level test of each build in the simulator and in Verilator, with assertions on; one line per test of every block and a final line `N passed, N failed`. For Aksu-LPM these are the unit testbenches of the completion buffer and the range-write engine and the top-level tests of both builds, and static_group also runs on the RTL of the macro build with the behavioural macro models of dv/lpm/gls. For Aksu-ACL these are the unit testbenches of the hit counters and the priority resolver, and the top-level tests at 512 entries in both simulators and at 64, 128, 256 and 1,024 entries and one and eight banks in the simulator |
 | `make elab`     | The synthesis tool's check for latches, combinational loops and undriven or multiply driven nets |
-| `make coverage` | Line and branch coverage in Verilator over a set of tests, against 90%, with the test plan's cover points; exclusions and their reasons are in each block's waivers (dv/lpm/coverage_waivers) |
-| `make formal`   | SymbiYosys proofs at small sizes and the same properties as assertions in the simulator. For Aksu-LPM these cover the FIFO, register slice, ID pool, arbiter, quarantine order and retirement, group ownership and counts, range exclusivity, completion order and read-ID lifetime (dv/lpm/formal/README.rst) |
-| `make mutants`  | Each block's 30 mutants, each on a copy of the RTL against its test (dv/lpm/mutants/mutants.csv, dv/lpm/mutants/README.rst) |
+| `make coverage` | Line and branch coverage in Verilator over a set of tests, against 90%, with the test plan's cover points; exclusions and their reasons are in each block's waivers (dv/lpm/coverage_waivers). Aksu-LPM only so far |
+| `make formal`   | SymbiYosys proofs at small sizes and the same properties as assertions in the simulator. For Aksu-LPM these cover the FIFO, register slice, ID pool, arbiter, quarantine order and retirement, group ownership and counts, range exclusivity, completion order and read-ID lifetime (dv/lpm/formal/README.rst). Aksu-LPM only so far |
+| `make mutants`  | Each block's 30 mutants, each on a copy of the RTL against its test, by dv/common/mutants.sh (dv/lpm/mutants/ and dv/acl/mutants/, each with its table and README) |
 
 A failing test that is on its block's known-issues list
-([dv/lpm/known_issues.txt](dv/lpm/known_issues.txt)) is reported but does not
+([dv/lpm/known_issues.txt](dv/lpm/known_issues.txt),
+[dv/acl/known_issues.txt](dv/acl/known_issues.txt)) is reported but does not
 fail the run. Results go to `build/<block>/`, or below the folder that `BUILD`
 names.
 
@@ -59,8 +61,8 @@ Targets outside CI:
 | Target                | What it does |
 |-----------------------|--------------|
 | `make synth`          | Synthesis of every top at full size on ASAP7, with a summary of slack, worst paths, cells, area and macros |
-| `make pnr`            | Release sign-off of every top at full size: synthesis, placement and routing under OpenROAD-flow-scripts on ASAP7 from one configuration (syn/layout.mk) and the block's synthesis SDC, a check of the layout reports (syn/layout_check.py), the equivalence checker on each routed netlist against its RTL, and static_group and a reset from X on each synthesized netlist in the simulator |
-| `make equiv-synth`    | The equivalence checker on each synthesized netlist against its RTL |
+| `make pnr`            | Release sign-off of the Aksu-LPM tops at full size (the ACL's layout is not yet set up): synthesis, placement and routing under OpenROAD-flow-scripts on ASAP7 from one configuration (syn/layout.mk) and the block's synthesis SDC, a check of the layout reports (syn/layout_check.py), the equivalence checker on each routed netlist against its RTL, and static_group and a reset from X on each synthesized netlist in the simulator |
+| `make equiv-synth`    | The equivalence checker on each synthesized Aksu-LPM netlist against its RTL |
 | `make exhaustion-full`| Aksu-LPM group exhaustion at the full 65,536 groups (about 9.6 million cycles) |
 | `make model`          | The Murphi models of the Aksu-LPM update protocol (needs the rumur package) |
 
@@ -190,4 +192,99 @@ Open items are listed, one line each with its reason, in
 
 ## Aksu-ACL
 
-Aksu-ACL is in development, and its documents will be in `doc/acl/`.
+Aksu-ACL is a multi-field access-control-list classifier. It classifies one
+packet header per clock at 320 MHz against up to 512 ternary rules of 144
+bits, and returns in key order the action of the matching rule of lowest
+priority value. The host adds, replaces and removes rules, range checkers and
+the default action while keys flow. Every change is applied between two keys,
+so each result is the classification under the rule set before or after each
+change that overlapped its key, and successive keys never see an older rule
+set.
+
+### Block diagram
+
+```
+   key stream (128-bit TDATA, 32-bit TUSER)                      result stream (64 bit)
+         |                                                                ^
+         v                                                                |
+  +--------------+   +-------------+   +----------------+   +-------------+-----+
+  |  key intake  |-->| match array |-->|   priority     |-->|   result stage    |
+  | I: credits,  | K | M: entries  |   |   resolver     | A | action RAM,       |
+  |    bubbles   |-->|  in banks,  |   | T1: priorities |-->| R: default action,|
+  | K: 16 range  |   |  ternary    |   | T1..Tn: tree   |   |    result FIFO    |
+  |    checkers  |   |  compare    |   +-------+--------+   +---------+---------+
+  +------^-------+   +-------------+           |                      | credit return
+         |  ^                                  v                      |
+         |  +----------------------------------|----------------------+
+         |                             +-------+--------+
+         | bubbles                     |  hit counters  |
+  +------+---------+   completion      | C0..C3, read,  |
+  | command engine |<------------------+ add, forward,  |
+  | FIFO, issue    |   and payload     | write, sweep   |
+  +------+---------+                   +----------------+
+         | statuses
+  +------+-----------+
+  | control/status   |<== AXI4-Lite
+  +------------------+==> irq_o
+```
+
+### Build
+
+The top, aks_acl, has the parameters ENTRY_COUNT (64 to 1,024, power of two,
+512 in the shipped build) and BANK_COUNT (1 to 8, power of two, 4 shipped),
+and 16 range checkers. The ports, formats, commands, registers, ordering
+rules and error outcomes are specified in
+[doc/acl/interface.rst](doc/acl/interface.rst), the pipeline and its budgets
+are described in [doc/acl/design.rst](doc/acl/design.rst), and the design
+review's findings with their covering tests are in
+[doc/acl/design_review.rst](doc/acl/design_review.rst). Software sees the
+block through [sw/aks_acl_regs.h](sw/aks_acl_regs.h). The BUILD register reads
+version 0x0001: the block is not yet released.
+
+### Features
+
+- 144-bit ternary match (the key's 128 TDATA bits and 16 range-checker bits)
+  over every entry in parallel, in banks with a key copy each, with entry
+  storage written through one clock gate per entry.
+- Lowest priority value wins, ties to the lower entry index, resolved by a
+  pipelined tree of at most three levels per stage, whose stage count follows
+  ENTRY_COUNT.
+- 16 port range checkers on the source or destination port.
+- Action RAM and a default action set by command, so rule and default changes
+  are ordered with each other.
+- 64-bit packet and byte counters per entry, with forwarding across the three
+  writes a read cannot see, returned and reset by every replace or clear.
+- Commands WRITE_ENTRY, CLEAR_ENTRY, READ_COUNTERS (with or without clear),
+  WRITE_RANGE and SET_DEFAULT, each carried by a bubble that writes every
+  piece of state in the stage that reads it. Bubbles take idle cycles, or are
+  forced after UPDATE_WAIT cycles (1 to 32).
+- A 4-entry command FIFO, a 16-entry status FIFO with a 128-bit payload and a
+  status credit for every issued command, counters and an interrupt.
+
+### Measured results
+
+The table below gives the figures against the specification's targets, with
+the make target that measured each.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Keys accepted per cycle, 100,000 keys, no commands, ENTRY_COUNT 64 / 512 / 1,024 | 1.0 | 1.0000 / 1.0000 / 1.0000 | `make test` (throughput) |
+| The same at 512 with a WRITE_ENTRY every 400 cycles and a READ_COUNTERS every 1,000 | 0.99 | 0.9965 | `make test` (throughput_commands) |
+| Key handshake to result valid, ENTRY_COUNT 64 / 512 / 1,024, cycles | 16 | 7 / 8 / 9 | `make test` (latency) |
+| COMMAND write to its status, bursts of four at UPDATE_WAIT 1 to 32, worst, cycles | 64 | 47 | `make test` (command_latency) |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate | 0 ps | +286 ps | `make synth` |
+| Standard cells, registers, area | | 386,139 cells, 168,167 registers, 73,463 µm² | `make synth` |
+| Macros | | 2 fakeram7_256x32, 8 fakeregfile_128x64 | `make synth` |
+| Mutants killed, of 30 | 28, at most two waived | 30 killed | `make mutants` |
+
+The command latency is measured to the CMD_LEVEL read that first shows the
+status, so it can exceed the true figure by the length of one read. The
+synthesis netlist timed without buffer trees shows -31 ps on tree stage T1,
+and the layout has not been run, so the clock after routing is not yet
+shown.
+
+### Known issues
+
+Open items are listed, one line each with its reason, in
+[dv/acl/known_issues.txt](dv/acl/known_issues.txt). Coverage, proofs and
+layout of the ACL are not yet run.
