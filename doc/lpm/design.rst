@@ -492,17 +492,18 @@ to the other fills' port bandwidth. The fourth and fifth cases are above the
 target, and dv/lpm/known_issues.txt lists them.
 
 The measured figures are the worst of make test. The update_latency_40 and
-update_latency_250 tests measure 33 to 35 cycles in both builds. The
-update_fill_aligned test answers the reads of e of four adds in the same
-cycle and measures 56 cycles in both builds. The update_fill_overlap test
-pushes two and four adds back to back at a fixed memory latency of 100
-cycles, and their fills don't meet, so it measures 33 cycles. The
+update_latency_250 tests measure 33 to 34 cycles in both builds, and the
+adds of update_throughput 33 to 36. The update_fill_aligned test answers the
+reads of e of four adds in the same cycle and measures 57 cycles in both
+builds. The update_fill_overlap test pushes two and four adds back to back
+at a fixed memory latency of 100 cycles, and their fills don't meet, so it
+measures 34 to 35 cycles. The
 update_fill_contention test runs three range adds of /25 to /28 in existing
 groups beside each group-creating add, with every group read changing its
 beat. Their first eight group reads each are answered one cycle after the
 read of e, which then meets their modify-stage writes, or one cycle before
 it, so that the response of e waits behind theirs. It measures at most 33
-cycles in the first kind of round and 49 in the second, where the response
+cycles in the first kind of round and 48 in the second, where the response
 of e waits at the modify stage. Before the read and write arbiters were
 split, the same test measured 76 and 77 cycles in the two builds. No test
 runs the fourth or fifth case.

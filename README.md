@@ -37,8 +37,10 @@ The test command is:
 make ci
 ```
 
-It runs these targets, each of which fails the run when a check of any block
-fails or cannot run. Each target runs the target of the same name of every
+It took 21 minutes for both blocks on an 8-core machine (`make ci` through
+.ci/run, from a clean clone), and takes about two to three times as long on
+2 cores. It runs these targets, each of which fails the run when a check of
+any block fails or cannot run. Each target runs the target of the same name of every
 block (`make lint-lpm`, `make test-lpm` and so on run one block alone).
 
 | Target          | What it does |
@@ -129,7 +131,9 @@ synthesized, placed and routed whole at full size by `make pnr`, and their
 figures are in the measured results below. What was run for the release and
 what was not is listed in doc/lpm/design.rst, section 12.1. The range-write
 engine has changed since then, and the figures below are those of the
-changed RTL (doc/lpm/design.rst, section 12.2).
+changed RTL (doc/lpm/design.rst, section 12.2), measured by the testbench
+on the shared bus-functional models of dv/common, whose random stimulus
+differs from that of the release testbench.
 
 ### Features
 
@@ -157,12 +161,12 @@ make target that measured each.
 | Keys accepted per cycle, 100,000 keys, latency 40 to 250, 30% in groups, aks_lpm_single | 0.98 | 1.0000 | `make test` (throughput) |
 | The same, aks_lpm_vrf, both streams | 0.98 | 1.0000 | `make test` (throughput) |
 | The same, aks_lpm_vrf, one stream alone | 0.98 | 0.9985 to 0.9988 | `make test` (throughput_one) |
-| The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9985 | `make test` (update_throughput, update_throughput_one) |
+| The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9988 | `make test` (update_throughput, update_throughput_one) |
 | Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 12 | `make test` (latency) |
-| Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 33 to 35 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
-| The same, two and four group-creating adds pushed back to back, single / vrf | 64 | 33 / 33 | `make test` (update_fill_overlap) |
-| The same, four group-creating adds whose fills start in one cycle, single / vrf | 64 | 56 / 56 | `make test` (update_fill_aligned) |
-| The same, beside range updates of the other three contexts whose every read changes its beat, single / vrf | 64 | 47 / 49 | `make test` (update_fill_contention) |
+| Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 33 to 36 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
+| The same, two and four group-creating adds pushed back to back, single / vrf | 64 | 35 / 34 | `make test` (update_fill_overlap) |
+| The same, four group-creating adds whose fills start in one cycle, single / vrf | 64 | 57 / 57 | `make test` (update_fill_aligned) |
+| The same, beside range updates of the other three contexts whose every read changes its beat, single / vrf | 64 | 47 / 48 | `make test` (update_fill_contention) |
 | Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +266 / +397 ps | `make synth` |
 | Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1333 / +1958 ps | `make pnr` |
 | The same, vrf | 0 ps | +1328 / +1960 ps | `make pnr` |
@@ -176,7 +180,7 @@ make target that measured each.
 | Routed wire length, single / vrf | | 1.26 m / 1.25 m | `make pnr` |
 | Routed netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make pnr` |
 | static_group and reset from X on the synthesized netlist, single / vrf | pass | pass / pass | `make pnr` |
-| Line / branch coverage of the RTL | 90% | 98.8% / 96.6% | `make coverage` |
+| Line / branch coverage of the RTL | 90% | 98.8% / 96.8% | `make coverage` |
 | Mutants killed, of 30 | 28, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 The design's bound on the update latency is above the target in two cases
