@@ -38,8 +38,7 @@ make ci
 ```
 
 It took 21 minutes for both blocks on an 8-core machine (`make ci` through
-.ci/run, from a clean clone), and takes about two to three times as long on
-2 cores. It runs these targets, each of which fails the run when a check of
+.ci/run, from a clean clone); it has not been timed on fewer cores. It runs these targets, each of which fails the run when a check of
 any block fails or cannot run. Each target runs the target of the same name of every
 block (`make lint-lpm`, `make test-lpm` and so on run one block alone).
 
