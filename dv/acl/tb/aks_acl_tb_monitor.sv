@@ -153,8 +153,8 @@ module aks_acl_tb_monitor
       return 1;
     end
     case (address)
-      REG_ID: value = ID_VALUE;
-      REG_BUILD: value = {VERSION, 16'h0};
+      REG_ID: value = SPEC_ID;
+      REG_BUILD: value = {SPEC_VERSION, 16'h0};
       REG_SIZE: value = size_value();
       REG_CTRL: value = {31'h0, control[0]};
       REG_UPDATE_WAIT: value = {26'h0, update_wait[WAIT_W-1:0]};

@@ -13,6 +13,10 @@ package aks_acl_tb_pkg;
   localparam logic [1:0] AXI_OKAY = 2'b00;
   localparam logic [1:0] AXI_SLVERR = 2'b10;
 
+  // Identification words of the interface specification, section 6.2
+  localparam logic [31:0] SPEC_ID = 32'h414B_4143;
+  localparam logic [15:0] SPEC_VERSION = 16'h0100;
+
   typedef logic [KEY_DATA_W-1:0] key_bits_t;
   typedef logic [KEY_USER_W-1:0] user_bits_t;
   typedef logic [MATCH_W-1:0] match_bits_t;

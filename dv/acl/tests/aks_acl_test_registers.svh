@@ -96,7 +96,7 @@
 
     // Reset values, read during the counter clear
     release_with_probe(REG_STATUS, 32'h1, "STATUS");
-    expect_reg(REG_ID, ID_VALUE, "ID");
+    expect_reg(REG_ID, SPEC_ID, "ID");
     expect_reg(REG_BUILD, {VERSION, 16'h0}, "BUILD");
     expect_reg(REG_SIZE, u_monitor.size_value(), "SIZE");
     expect_reg(REG_CTRL, 32'h0, "CTRL");
