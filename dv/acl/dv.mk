@@ -37,7 +37,12 @@ ACL_DIRECTED := \
   latency \
   command_latency \
   throughput \
-  throughput_commands
+  throughput_commands \
+  update_wait_race \
+  int_status_race \
+  refused_push_race \
+  push_issue_race \
+  control_race
 
 # Directed tests depend on ENTRY_COUNT through entry bounds, banks and the
 # clear, so they run at the smallest and the shipped size

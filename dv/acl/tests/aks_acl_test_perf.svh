@@ -347,6 +347,11 @@
       "throughput_commands": test_throughput_commands();
       "latency": test_latency();
       "command_latency": test_command_latency();
+      "update_wait_race": test_update_wait_race();
+      "int_status_race": test_int_status_race();
+      "refused_push_race": test_refused_push_race();
+      "push_issue_race": test_push_issue_race();
+      "control_race": test_control_race();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
