@@ -38,10 +38,10 @@ A3   The default action is a plain register. The     Medium    The default actio
      reads deny, which no rule set in host order
      gives.
 A4   With UPDATE_WAIT allowed up to 255 a command    Medium    The wait is counted from the oldest waiting   Performance test command_latency at
-     waits far past the command latency target of              command, and once it has passed, every        UPDATE_WAIT 1, 16 and 32
-     64 cycles. A burst of four commands also                  waiting command issues in consecutive
-     waited one UPDATE_WAIT each, and the fourth               cycles. UPDATE_WAIT is limited to 1 to 32,
-     status arrived about 73 cycles after its                  and the target is stated for each command of
+     waits far past the command latency target of              command, and once it has passed, every        UPDATE_WAIT 1, 16 and 32, and
+     64 cycles. A burst of four commands also                  waiting command issues in consecutive         update_wait_race, which rewrites
+     waited one UPDATE_WAIT each, and the fourth               cycles. UPDATE_WAIT is limited to 1 to 32,    UPDATE_WAIT at every value while
+     status arrived about 73 cycles after its                  and the target is stated for each command of  commands wait
      COMMAND write.                                            a burst of four at every legal UPDATE_WAIT.
 A5   At ENTRY_COUNT 1,024 the tree has ten levels,   Low       tree_stages, the result FIFO depth and the    Performance test throughput at
      which do not fit three stages of three. A                 credit count are derived from ENTRY_COUNT     ENTRY_COUNT 64, 512 and 1,024
