@@ -162,7 +162,8 @@ test-runs-acl: $(ACL_RC_FILES)
 	@mkdir -p $(ACL_DV_OUT)
 	@printf '%s\n' $(ACL_SELECTED) $(ACL_UNIT_SELECTED) > $(ACL_DV_OUT)/tests.txt
 
-test-checks-acl:
+# The RTL of the macro build, with the macro and clock-gate models
+test-checks-acl: $(addprefix macro-test-,$(ACL_BUILDS))
 
 test-acl: test-runs-acl test-checks-acl
 	@python3 $(DV_SUMMARY) $(test_summary_acl)

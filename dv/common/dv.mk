@@ -32,3 +32,6 @@ check-$(2): $(1)/$(2).rc
 	@rc=$$$$(cat $$<); test "$$$$rc" = 0 && grep -q "TEST PASSED" $(1)/$(2).log || \
 	  { echo "$(2) failed with status $$$$rc"; exit 1; }
 endef
+
+# Gate-level and macro-build runs of every block
+include dv/common/gls/gls.mk

@@ -242,7 +242,7 @@ test-runs-lpm: $(LPM_RC_FILES)
 	@printf '%s\n' $(LPM_SELECTED) $(LPM_UNIT_SELECTED) > $(LPM_DV_OUT)/tests.txt
 
 # The RTL of the macro build, with the macro models, through static_group
-test-checks-lpm: macro-test
+test-checks-lpm: $(addprefix macro-test-,$(LPM_BUILDS))
 
 test-lpm: test-runs-lpm test-checks-lpm
 	@python3 $(DV_SUMMARY) $(test_summary_lpm)

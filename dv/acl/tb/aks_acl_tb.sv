@@ -81,40 +81,56 @@ module aks_acl_tb;
   // --------------------------------------------------------------------------
   // Design under test
   // --------------------------------------------------------------------------
+  `define AKS_ACL_TB_PORTS \
+      .clk_i           (clk), \
+      .rst_ni          (rst_n), \
+      .s_key_tdata_i   (key_tdata), \
+      .s_key_tuser_i   (key_tuser), \
+      .s_key_tvalid_i  (key_tvalid), \
+      .s_key_tready_o  (key_tready), \
+      .m_res_tdata_o   (res_tdata), \
+      .m_res_tvalid_o  (res_tvalid), \
+      .m_res_tready_i  (res_tready), \
+      .s_axil_awaddr_i (axil_awaddr), \
+      .s_axil_awprot_i (axil_awprot), \
+      .s_axil_awvalid_i(axil_awvalid), \
+      .s_axil_awready_o(axil_awready), \
+      .s_axil_wdata_i  (axil_wdata), \
+      .s_axil_wstrb_i  (axil_wstrb), \
+      .s_axil_wvalid_i (axil_wvalid), \
+      .s_axil_wready_o (axil_wready), \
+      .s_axil_bresp_o  (axil_bresp), \
+      .s_axil_bvalid_o (axil_bvalid), \
+      .s_axil_bready_i (axil_bready), \
+      .s_axil_araddr_i (axil_araddr), \
+      .s_axil_arprot_i (axil_arprot), \
+      .s_axil_arvalid_i(axil_arvalid), \
+      .s_axil_arready_o(axil_arready), \
+      .s_axil_rdata_o  (axil_rdata), \
+      .s_axil_rresp_o  (axil_rresp), \
+      .s_axil_rvalid_o (axil_rvalid), \
+      .s_axil_rready_i (axil_rready), \
+      .irq_o           (irq)
+
+`ifdef AKS_TB_GATE
+  // The netlist is the shipped build and has no parameters
+  if (ENTRY_COUNT != 512 || BANK_COUNT != 4) begin : g_gate_size
+    $fatal(1, "the netlist is built with 512 entries in 4 banks");
+  end
+
+  aks_acl u_dut (
+      `AKS_ACL_TB_PORTS
+  );
+`else
   aks_acl #(
       .ENTRY_COUNT(ENTRY_COUNT),
       .BANK_COUNT (BANK_COUNT)
   ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .s_key_tdata_i   (key_tdata),
-      .s_key_tuser_i   (key_tuser),
-      .s_key_tvalid_i  (key_tvalid),
-      .s_key_tready_o  (key_tready),
-      .m_res_tdata_o   (res_tdata),
-      .m_res_tvalid_o  (res_tvalid),
-      .m_res_tready_i  (res_tready),
-      .s_axil_awaddr_i (axil_awaddr),
-      .s_axil_awprot_i (axil_awprot),
-      .s_axil_awvalid_i(axil_awvalid),
-      .s_axil_awready_o(axil_awready),
-      .s_axil_wdata_i  (axil_wdata),
-      .s_axil_wstrb_i  (axil_wstrb),
-      .s_axil_wvalid_i (axil_wvalid),
-      .s_axil_wready_o (axil_wready),
-      .s_axil_bresp_o  (axil_bresp),
-      .s_axil_bvalid_o (axil_bvalid),
-      .s_axil_bready_i (axil_bready),
-      .s_axil_araddr_i (axil_araddr),
-      .s_axil_arprot_i (axil_arprot),
-      .s_axil_arvalid_i(axil_arvalid),
-      .s_axil_arready_o(axil_arready),
-      .s_axil_rdata_o  (axil_rdata),
-      .s_axil_rresp_o  (axil_rresp),
-      .s_axil_rvalid_o (axil_rvalid),
-      .s_axil_rready_i (axil_rready),
-      .irq_o           (irq)
+      `AKS_ACL_TB_PORTS
   );
+`endif
+
+  `undef AKS_ACL_TB_PORTS
 
   // --------------------------------------------------------------------------
   // Bus-functional models and monitor
@@ -293,7 +309,8 @@ module aks_acl_tb;
   end
 
   // Control outputs known at every edge outside reset
-  bit known_reported[string];
+  bit              known_reported[string];
+  longint unsigned known_edges = 0;
 
   function automatic void expect_known(string name, logic value);
     if ($isunknown(value) && !known_reported.exists(name)) begin
@@ -314,6 +331,7 @@ module aks_acl_tb;
       expect_known("irq_o", irq);
       if (axil_bvalid === 1'b1) expect_known("s_axil_bresp_o", ^axil_bresp);
       if (axil_rvalid === 1'b1) expect_known("s_axil_rresp_o", ^axil_rresp);
+      known_edges <= known_edges + 1;
     end
   end
 
@@ -398,6 +416,7 @@ module aks_acl_tb;
     `include "aks_acl_test_random.svh"
     `include "aks_acl_test_reset.svh"
     `include "aks_acl_test_perf.svh"
+    `include "aks_acl_test_gate.svh"
   endclass
 
   // --------------------------------------------------------------------------

@@ -5,14 +5,6 @@
 
 LPM_GLS_OUT    := $(LPM_OUT)/gls
 LPM_GLS_MODELS := $(AKS_ROOT)/dv/lpm/gls/macros.f
-GLS_TIMEOUT    ?= 3600
-
-# Cell models of the platform, read where they lie
-GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_CELLS    := $(addprefix $(GLS_CELL_DIR)/, \
-  asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
-  asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
-  asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 
 # Seeds of each build
 lpm_gls_seed_single := 2
@@ -24,42 +16,33 @@ lpm_gls_netlist = $(AKS_ROOT)/rtl/lpm/aks_lpm_pkg.sv $(abspath $(call syn_netlis
 
 lpm_gls_macro_rtl = -f $(AKS_ROOT)/$(build_files_$(1)) -f $(LPM_GLS_MODELS) +define+AKS_ASAP7_MACROS
 
-.PHONY: gate-test gate-reset macro-test
+# Testbench and test: $(call lpm_gls_test,BUILD,TEST)
+lpm_gls_test = -f $(LPM_TB) $(call lpm_define,$(1)) $(SIM_TOP) aks_tb $(SIM_SEED) $(lpm_gls_seed_$(1)) \
+  +TEST=$(2) +CASES=$(DV_CASES)
 
-# ----------------------------------------------------------------------------
-# One run: $(call lpm_gls_run,NAME,BUILD,TEST,SOURCES)
-# ----------------------------------------------------------------------------
-# A run passes only on exit status 0 with TEST PASSED in its log
-define lpm_gls_run
-	@mkdir -p $(LPM_GLS_OUT)/$(1)
-	@echo "test $(1)"
-	@start=$$(date +%s); \
-	cd $(LPM_GLS_OUT)/$(1) && timeout $(GLS_TIMEOUT) $(SIM_RUN) $(4) -f $(LPM_TB) $(call lpm_define,$(2)) \
-	  $(SIM_TOP) aks_tb $(SIM_SEED) $(lpm_gls_seed_$(2)) +TEST=$(3) +CASES=$(DV_CASES) \
-	  > $(abspath $(LPM_GLS_OUT))/$(1).log 2>&1; \
-	rc=$$?; echo $$rc > $(abspath $(LPM_GLS_OUT))/$(1).rc; \
-	echo "$(1): status $$rc after $$(( $$(date +%s) - start )) s"; \
-	test $$rc = 0 && grep -q "TEST PASSED" $(abspath $(LPM_GLS_OUT))/$(1).log || \
-	  { tail -n 20 $(abspath $(LPM_GLS_OUT))/$(1).log; echo "$(1) failed"; exit 1; }
-endef
+LPM_GATE_TESTS  := $(addprefix gate-test-,$(LPM_BUILDS))
+LPM_GATE_RESETS := $(addprefix gate-reset-,$(LPM_BUILDS))
+LPM_MACRO_TESTS := $(addprefix macro-test-,$(LPM_BUILDS))
+
+.PHONY: $(LPM_GATE_TESTS) $(LPM_GATE_RESETS) $(LPM_MACRO_TESTS)
 
 # ----------------------------------------------------------------------------
 # Synthesized netlists
 # ----------------------------------------------------------------------------
-gate-test: $(addprefix gate-test-,$(LPM_BUILDS))
-gate-reset: $(addprefix gate-reset-,$(LPM_BUILDS))
+gate-test: $(LPM_GATE_TESTS)
+gate-reset: $(LPM_GATE_RESETS)
 
-gate-test-%: synth-%
-	$(call lpm_gls_run,gate-test-$*,$*,static_group,$(call lpm_gls_netlist,$*))
+$(LPM_GATE_TESTS): gate-test-%: synth-%
+	$(call gls_run,gate-test-$*,$(LPM_GLS_OUT),$(call lpm_gls_netlist,$*) $(call lpm_gls_test,$*,static_group))
 
 # Started from X, with every valid, ready and irq_o known after reset
-gate-reset-%: synth-%
-	$(call lpm_gls_run,gate-reset-$*,$*,reset_known,$(call lpm_gls_netlist,$*))
+$(LPM_GATE_RESETS): gate-reset-%: synth-%
+	$(call gls_run,gate-reset-$*,$(LPM_GLS_OUT),$(call lpm_gls_netlist,$*) $(call lpm_gls_test,$*,reset_known))
 
 # ----------------------------------------------------------------------------
 # RTL of the macro build with the macro models
 # ----------------------------------------------------------------------------
-macro-test: $(addprefix macro-test-,$(LPM_BUILDS))
+macro-test: $(LPM_MACRO_TESTS)
 
-macro-test-%:
-	$(call lpm_gls_run,macro-test-$*,$*,static_group,$(call lpm_gls_macro_rtl,$*))
+$(LPM_MACRO_TESTS): macro-test-%:
+	$(call gls_run,macro-test-$*,$(LPM_GLS_OUT),$(call lpm_gls_macro_rtl,$*) $(call lpm_gls_test,$*,static_group))

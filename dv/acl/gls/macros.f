@@ -1,0 +1,2 @@
+${AKS_ROOT}/dv/common/gls/fakeram7_256x32.sv
+${AKS_ROOT}/dv/common/gls/fakeregfile_128x64.sv
