@@ -42,7 +42,8 @@ ACL_DIRECTED := \
   int_status_race \
   refused_push_race \
   push_issue_race \
-  control_race
+  control_race \
+  reset_known
 
 # Directed tests depend on ENTRY_COUNT through entry bounds, banks and the
 # clear, so they run at the smallest and the shipped size
@@ -167,7 +168,8 @@ test-runs-acl: $(ACL_RC_FILES)
 	@mkdir -p $(ACL_DV_OUT)
 	@printf '%s\n' $(ACL_SELECTED) $(ACL_UNIT_SELECTED) > $(ACL_DV_OUT)/tests.txt
 
-test-checks-acl:
+# The RTL of the macro build, with the macro and clock-gate models
+test-checks-acl: $(addprefix macro-test-,$(ACL_BUILDS))
 
 test-acl: test-runs-acl test-checks-acl
 	@python3 $(DV_SUMMARY) $(test_summary_acl)

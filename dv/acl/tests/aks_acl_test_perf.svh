@@ -352,6 +352,7 @@
       "refused_push_race": test_refused_push_race();
       "push_issue_race": test_push_issue_race();
       "control_race": test_control_race();
+      "reset_known": test_reset_known();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
