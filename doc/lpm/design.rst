@@ -892,7 +892,7 @@ The following were not run or not checked:
   with back-annotated delays. The gate-level tests run on the synthesized
   netlists with the platform's cell models and no delay file.
 * The platform's RAM macros have no behavioural model, so the macro
-  wrappers are simulated against the models of dv/lpm/gls, which are written to
+  wrappers are simulated against the models of dv/common/gls, which are written to
   the assumptions listed in dv/lpm/known_issues.txt (ram_macros).
 * The equivalence checks run with the checker's control-signal rule off,
   because the platform's flip-flops with asynchronous reset have only an
