@@ -22,7 +22,7 @@ JOBS   ?= $(shell nproc)
 BLOCKS := lpm acl
 
 # Blocks whose coverage and proofs have joined CI
-COVERAGE_BLOCKS := lpm
+COVERAGE_BLOCKS := lpm acl
 FORMAL_BLOCKS   := lpm
 BUILDS :=
 

@@ -24,6 +24,7 @@ elab-acl: $(addprefix elab-,$(ACL_BUILDS))
 # Tests
 # ----------------------------------------------------------------------------
 include dv/acl/dv.mk
+include dv/acl/coverage.mk
 
 # ----------------------------------------------------------------------------
 # Mutants, each on a copy of the RTL against its test

@@ -72,7 +72,9 @@ ACL_TESTS := \
   acl64:throughput:4:verilator \
   acl64:latency:4:verilator \
   acl1024:throughput:5:verilator \
-  acl1024:latency:5:verilator
+  acl1024:latency:5:verilator \
+  acl512:reset_in_clear:1:sim \
+  acl512:reset_in_clear:1:verilator
 
 # Unit testbenches of the hit counters and the priority resolver
 ACL_UNIT_TESTS := \

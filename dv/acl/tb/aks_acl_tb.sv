@@ -397,6 +397,7 @@ module aks_acl_tb;
     `include "aks_acl_test_registers.svh"
     `include "aks_acl_test_random.svh"
     `include "aks_acl_test_reset.svh"
+    `include "aks_acl_test_cover.svh"
     `include "aks_acl_test_perf.svh"
   endclass
 

@@ -347,6 +347,7 @@
       "throughput_commands": test_throughput_commands();
       "latency": test_latency();
       "command_latency": test_command_latency();
+      "reset_in_clear": test_reset_in_clear();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
