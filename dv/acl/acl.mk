@@ -25,6 +25,7 @@ elab-acl: $(addprefix elab-,$(ACL_BUILDS))
 # ----------------------------------------------------------------------------
 include dv/acl/dv.mk
 include dv/acl/gls/gls.mk
+include dv/acl/coverage.mk
 
 # ----------------------------------------------------------------------------
 # Mutants, each on a copy of the RTL against its test

@@ -416,6 +416,7 @@ module aks_acl_tb;
     `include "aks_acl_test_random.svh"
     `include "aks_acl_test_reset.svh"
     `include "aks_acl_test_race.svh"
+    `include "aks_acl_test_cover.svh"
     `include "aks_acl_test_perf.svh"
     `include "aks_acl_test_gate.svh"
   endclass

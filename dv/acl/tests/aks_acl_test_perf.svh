@@ -353,6 +353,7 @@
       "push_issue_race": test_push_issue_race();
       "control_race": test_control_race();
       "reset_known": test_reset_known();
+      "reset_in_clear": test_reset_in_clear();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
