@@ -32,6 +32,11 @@ module tb_aks_acl_count
   localparam int unsigned RESET_SLOTS = 3000;
   localparam int unsigned HOT_COUNT = 4;
   localparam longint unsigned WORD_CARRY = 64'h1_0000_0000;
+  localparam int unsigned CARRY_RUN_HITS = 6;
+  localparam int unsigned CARRY_AT_HIT = 3;
+  localparam int unsigned CARRY_ENTRIES = 4;
+  localparam int unsigned FORWARD_MAX = 3;
+  localparam int unsigned FOLLOW_MIN = 8;
 
   // Filler kinds between hits of one flow
   localparam int FILL_IDLE = 0;
@@ -40,6 +45,18 @@ module tb_aks_acl_count
   localparam int FILL_BUBBLE = 3;
   localparam int FILL_KINDS = 4;
 
+  // Carries that the model sees on a hit
+  localparam int CARRY_PACKET_WORD = 0;
+  localparam int CARRY_PACKET_WRAP = 1;
+  localparam int CARRY_BYTE_WRAP = 2;
+  localparam int CARRY_KINDS = 3;
+
+  // First access to an entry after its carry
+  localparam int FOLLOW_HIT = 0;
+  localparam int FOLLOW_READ = 1;
+  localparam int FOLLOW_CLEAR = 2;
+  localparam int FOLLOW_KINDS = 3;
+
   // --------------------------------------------------------------------------
   // Records
   // --------------------------------------------------------------------------
@@ -47,6 +64,9 @@ module tb_aks_acl_count
     slot_t   slot;
     winner_t winner;
   } stim_t;
+
+  // One bit per carry kind
+  typedef logic [CARRY_KINDS-1:0] carry_set_t;
 
   typedef struct {
     longint unsigned due;
@@ -110,6 +130,13 @@ module tb_aks_acl_count
   int unsigned     first_slot_count;
   int unsigned     done_count;
   int unsigned     hit_count;
+
+  // Carry counts
+  carry_set_t      carry_pending    [ENTRY_COUNT];
+  longint unsigned carry_cycle      [ENTRY_COUNT];
+  bit              carry_entry_seen [CARRY_KINDS] [ENTRY_COUNT];
+  int unsigned     carry_count      [CARRY_KINDS];
+  int unsigned     follow_seen      [CARRY_KINDS] [FORWARD_MAX] [FOLLOW_KINDS];
 
   // --------------------------------------------------------------------------
   // Reporting
@@ -216,9 +243,10 @@ module tb_aks_acl_count
   // --------------------------------------------------------------------------
   function automatic void model_clear();
     for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
-      packets[entry]    = 0;
-      bytes[entry]      = 0;
-      hit_before[entry] = 1'b0;
+      packets[entry]       = 0;
+      bytes[entry]         = 0;
+      hit_before[entry]    = 1'b0;
+      carry_pending[entry] = '0;
     end
   endfunction
 
@@ -237,9 +265,42 @@ module tb_aks_acl_count
     end
   endfunction
 
+  // Counts the first access to an entry within FORWARD_MAX slots of a carry
+  function automatic void note_follow(input int unsigned entry, input int follow);
+    longint unsigned distance;
+    if (carry_pending[entry] == '0) begin
+      return;
+    end
+    distance = cycle - carry_cycle[entry];
+    if (distance >= 1 && distance <= FORWARD_MAX) begin
+      for (int kind = 0; kind < CARRY_KINDS; kind++) begin
+        if (carry_pending[entry][kind]) begin
+          follow_seen[kind][distance-1][follow]++;
+        end
+      end
+    end
+    carry_pending[entry] = '0;
+  endfunction
+
+  function automatic void note_carry(input int unsigned entry, input carry_set_t carries);
+    if (carries == '0) begin
+      return;
+    end
+    for (int kind = 0; kind < CARRY_KINDS; kind++) begin
+      if (carries[kind]) begin
+        carry_count[kind]++;
+        carry_entry_seen[kind][entry] = 1'b1;
+      end
+    end
+    carry_pending[entry] = carries;
+    carry_cycle[entry]   = cycle;
+  endfunction
+
   function automatic void model_apply(input stim_t item);
-    done_t       done;
-    int unsigned entry;
+    done_t           done;
+    int unsigned     entry;
+    longint unsigned old_bytes;
+    carry_set_t      carries;
     if (!item.slot.valid) begin
       return;
     end
@@ -247,11 +308,24 @@ module tb_aks_acl_count
       if (item.winner.hit) begin
         entry = item.winner.index;
         note_distance(entry, 1'b0);
+        note_follow(entry, FOLLOW_HIT);
         last_hit[entry]   = cycle;
         hit_before[entry] = 1'b1;
+        hit_count++;
+
+        // Modulo 2^64, as longint unsigned wraps
+        old_bytes = bytes[entry];
         packets[entry]++;
         bytes[entry] += longint'(item.slot.length);
-        hit_count++;
+
+        carries = '0;
+        if (packets[entry] == 0) begin
+          carries[CARRY_PACKET_WRAP] = 1'b1;
+        end else if (packets[entry] % WORD_CARRY == 0) begin
+          carries[CARRY_PACKET_WORD] = 1'b1;
+        end
+        carries[CARRY_BYTE_WRAP] = bytes[entry] < old_bytes;
+        note_carry(entry, carries);
       end
       return;
     end
@@ -264,6 +338,11 @@ module tb_aks_acl_count
     if (item.slot.op inside {OP_WRITE_ENTRY, OP_CLEAR_ENTRY, OP_READ_COUNTERS}) begin
       entry = item.slot.index;
       note_distance(entry, 1'b1);
+      if (item.slot.op == OP_READ_COUNTERS) begin
+        note_follow(entry, item.slot.clear ? FOLLOW_CLEAR : FOLLOW_READ);
+      end else begin
+        carry_pending[entry] = '0;
+      end
       done.payload.packets = packets[entry];
       done.payload.bytes   = bytes[entry];
       if (bytes[entry] >= WORD_CARRY) begin
@@ -425,6 +504,34 @@ module tb_aks_acl_count
       end
     end
     drain(phase);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Counter backdoor
+  // --------------------------------------------------------------------------
+  // Reaching 2^32 packets by hits would take about four billion cycles, so a
+  // row is written straight into the flop array of the counter RAM wrapper
+  // and the model takes the same value in the same step. The unit's
+  // assertion shadow of the RAM gets the value too, or forward_exact_a fires.
+  // A write is made only on an empty pipeline after the clear sweep, because
+  // the forwarding registers would otherwise hand an older copy of the row
+  // to the next access.
+  task automatic preset(input int unsigned entry, input longint unsigned packet_count,
+                        input longint unsigned byte_count);
+    counters_t value;
+    wait_cycles(2);
+    @(negedge clk);
+    check(ready === 1'b1 && ready_seen && stim_q.size() == 0 && done_q.size() == 0, $sformatf(
+          "preset of entry %0d with the pipeline busy or before ready_o", entry));
+    value.packets = packet_count;
+    value.bytes = byte_count;
+    dut.u_counter_ram.g_flops.mem_q[entry] = value;
+`ifndef AKS_ASSERT_OFF
+    dut.shadow_q[entry] = value;
+`endif
+    packets[entry]       = packet_count;
+    bytes[entry]         = byte_count;
+    carry_pending[entry] = '0;
   endtask
 
   function automatic stim_t filler(input int kind, input int unsigned other);
@@ -598,6 +705,131 @@ module tb_aks_acl_count
     drain("wide");
   endtask
 
+  function automatic logic [LENGTH_W-1:0] carry_length();
+    return ($urandom_range(3, 0) == 0) ? '1 : LENGTH_W'($urandom_range(65535, 1));
+  endfunction
+
+  function automatic longint unsigned random_count();
+    return {$urandom, $urandom};
+  endfunction
+
+  // Start values that reach the aimed carries on hit number hits, the first
+  // hits adding byte_sum bytes and the last of them last_length
+  function automatic void carry_start(
+      input carry_set_t aim, input int unsigned hits, input longint unsigned byte_sum,
+      input logic [LENGTH_W-1:0] last_length, output longint unsigned packet_start,
+      output longint unsigned byte_start);
+    longint unsigned packet_upper;
+
+    // Upper packet word after the carry, 1 in half the runs
+    packet_upper = ($urandom_range(1, 0) == 0) ? 1 : longint'($urandom_range(32'hFFFF_FFFE, 2));
+
+    if (aim[CARRY_PACKET_WRAP]) begin
+      packet_start = 0;
+      packet_start -= hits;
+    end else if (aim[CARRY_PACKET_WORD]) begin
+      packet_start = packet_upper * WORD_CARRY - hits;
+    end else begin
+      packet_start = random_count();
+    end
+    if (aim[CARRY_BYTE_WRAP]) begin
+      byte_start = 0;
+      byte_start -= byte_sum;
+      byte_start += $urandom_range(int'(last_length) - 1, 0);
+    end else begin
+      byte_start = random_count();
+    end
+  endfunction
+
+  // Runs on two entries preset a few hits short of a carry, with one read or
+  // read with clear at every place in the run. The other entry fills the
+  // gaps, so forwarding sees two rows near a carry at once.
+  task automatic phase_carry();
+    carry_set_t                     aims            [             4];
+    int unsigned                    entries         [ CARRY_ENTRIES];
+    logic            [LENGTH_W-1:0] lengths         [CARRY_RUN_HITS];
+    stim_t                          run             [             $];
+    stim_t                          command;
+    int unsigned                    entry;
+    int unsigned                    other;
+    int unsigned                    other_hits;
+    int unsigned                    other_carry_hit;
+    longint unsigned                byte_sum;
+    longint unsigned                packet_start;
+    longint unsigned                byte_start;
+
+    // Each carry alone, then both wraps on one hit
+    aims[0] = 3'b001;
+    aims[1] = 3'b010;
+    aims[2] = 3'b100;
+    aims[3] = 3'b110;
+
+    // Entries 0 and ENTRY_COUNT - 1, and two others
+    entries[0] = 0;
+    entries[1] = ENTRY_COUNT - 1;
+    entries[2] = $urandom_range(ENTRY_COUNT - 2, 1);
+    do begin
+      entries[3] = $urandom_range(ENTRY_COUNT - 2, 1);
+    end while (entries[3] == entries[2]);
+
+    foreach (entries[index]) begin
+      entry = entries[index];
+      foreach (aims[aim]) begin
+        for (int spacing = 1; spacing <= FORWARD_MAX; spacing++) begin
+          for (int fill_kind = 0; fill_kind < 2; fill_kind++) begin
+            for (int clear = 0; clear < 2; clear++) begin
+              other = other_entry(entry);
+              other_hits = (fill_kind == 0) ? 0 : (CARRY_RUN_HITS - 1) * (spacing - 1);
+
+              // Run with its gaps
+              run.delete();
+              byte_sum = 0;
+              for (int count = 0; count < CARRY_RUN_HITS; count++) begin
+                lengths[count] = carry_length();
+                if (count < CARRY_AT_HIT) begin
+                  byte_sum += longint'(lengths[count]);
+                end
+                run.push_back(hit(entry, lengths[count]));
+                if (count < CARRY_RUN_HITS - 1) begin
+                  for (int fill = 1; fill < spacing; fill++) begin
+                    run.push_back((fill_kind == 0) ? idle() : hit(other, carry_length()));
+                  end
+                end
+              end
+
+              for (int place = 0; place <= run.size(); place++) begin
+                carry_start(aims[aim], CARRY_AT_HIT, byte_sum, lengths[CARRY_AT_HIT-1],
+                            packet_start, byte_start);
+                preset(entry, packet_start, byte_start);
+
+                // The other entry may or may not reach its carry
+                other_carry_hit = $urandom_range(other_hits + 1, 1);
+                carry_start(aims[aim], other_carry_hit, longint'(other_carry_hit) * 32768, 1,
+                            packet_start, byte_start);
+                preset(other, packet_start, byte_start);
+
+                command = bubble(OP_READ_COUNTERS, entry, 1'(clear));
+                for (int position = 0; position < run.size(); position++) begin
+                  if (position == place) begin
+                    stim_q.push_back(command);
+                  end
+                  stim_q.push_back(run[position]);
+                end
+                if (place == run.size()) begin
+                  stim_q.push_back(command);
+                end
+                stim_q.push_back(bubble(OP_READ_COUNTERS, entry, 1'b0));
+                stim_q.push_back(bubble(OP_READ_COUNTERS, entry, 1'b1));
+                stim_q.push_back(bubble(OP_READ_COUNTERS, other, 1'b1));
+                drain("carry");
+              end
+            end
+          end
+        end
+      end
+    end
+  endtask
+
   // Random mix weighted to a few hot entries, so that hits and bubbles on
   // one entry often meet within the forwarding window
   function automatic void queue_random(input int unsigned slots);
@@ -654,6 +886,42 @@ module tb_aks_acl_count
     end
   endtask
 
+  function automatic string carry_name(input int kind);
+    case (kind)
+      CARRY_PACKET_WORD: return "packets past 2^32";
+      CARRY_PACKET_WRAP: return "packets past 2^64";
+      default: return "bytes past 2^64";
+    endcase
+  endfunction
+
+  // Carries and the accesses right behind them
+  function automatic void check_carries();
+    string       name;
+    int unsigned entry_count;
+    int unsigned count;
+    for (int kind = 0; kind < CARRY_KINDS; kind++) begin
+      name = carry_name(kind);
+      entry_count = 0;
+      foreach (carry_entry_seen[kind][entry]) begin
+        entry_count += carry_entry_seen[kind][entry];
+      end
+      $display("%s: %0d carries on %0d entries", name, carry_count[kind], entry_count);
+      check(entry_count >= CARRY_ENTRIES, $sformatf("%s on only %0d entries", name, entry_count));
+
+      for (int distance = 0; distance < FORWARD_MAX; distance++) begin
+        $display("  next access %0d slots later: hits %0d, reads %0d, reads with clear %0d",
+                 distance + 1, follow_seen[kind][distance][FOLLOW_HIT],
+                 follow_seen[kind][distance][FOLLOW_READ],
+                 follow_seen[kind][distance][FOLLOW_CLEAR]);
+        for (int follow = 0; follow < FOLLOW_KINDS; follow++) begin
+          count = follow_seen[kind][distance][follow];
+          check(count >= FOLLOW_MIN, $sformatf(
+                "%s, access kind %0d %0d slots on, %0d times", name, follow, distance + 1, count));
+        end
+      end
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -679,6 +947,9 @@ module tb_aks_acl_count
       bubble_gap_seen[gap] = 0;
     end
     foreach (op_seen[op]) op_seen[op] = 0;
+    foreach (carry_count[kind]) carry_count[kind] = 0;
+    foreach (follow_seen[kind, distance, follow]) follow_seen[kind][distance][follow] = 0;
+    foreach (carry_entry_seen[kind, entry]) carry_entry_seen[kind][entry] = 1'b0;
     first_slot_count = 0;
     model_clear();
     // Reset falls after time 0, so that every simulator sees the edge
@@ -692,6 +963,7 @@ module tb_aks_acl_count
     phase_offsets();
     phase_random(RANDOM_SLOTS / 2, "random");
     phase_wide();
+    phase_carry();
     phase_reset_traffic();
     phase_reset_sweep();
     apply_reset(3);
@@ -700,6 +972,7 @@ module tb_aks_acl_count
     // Fields that slots do not use carry noise from here on
     junk_fields = 1'b1;
     phase_spacing();
+    phase_carry();
     phase_random(RANDOM_SLOTS / 2, "random with noise");
     phase_reset_traffic();
 
@@ -719,6 +992,8 @@ module tb_aks_acl_count
       check(op_seen[op] >= 100, $sformatf("bubble op %0d seen only %0d times", op, op_seen[op]));
     end
     check(carry_reads >= 2, "no counter read past 2^32 bytes");
+
+    check_carries();
     check(first_slot_count >= 8, "too few slots met the first ready cycle");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
