@@ -23,7 +23,7 @@ BLOCKS := lpm acl
 
 # Blocks whose coverage and proofs have joined CI
 COVERAGE_BLOCKS := lpm
-FORMAL_BLOCKS   := lpm
+FORMAL_BLOCKS   := lpm acl
 BUILDS :=
 
 # Builds whose layout, equivalence checks and gate-level runs are set up

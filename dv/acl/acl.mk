@@ -21,9 +21,10 @@ lint-acl: $(addprefix lint-,$(ACL_BUILDS))
 elab-acl: $(addprefix elab-,$(ACL_BUILDS))
 
 # ----------------------------------------------------------------------------
-# Tests
+# Tests and proofs
 # ----------------------------------------------------------------------------
 include dv/acl/dv.mk
+include dv/acl/formal/formal.mk
 
 # ----------------------------------------------------------------------------
 # Mutants, each on a copy of the RTL against its test
