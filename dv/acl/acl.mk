@@ -21,11 +21,12 @@ lint-acl: $(addprefix lint-,$(ACL_BUILDS))
 elab-acl: $(addprefix elab-,$(ACL_BUILDS))
 
 # ----------------------------------------------------------------------------
-# Tests and gate-level runs
+# Tests, gate-level runs, coverage and proofs
 # ----------------------------------------------------------------------------
 include dv/acl/dv.mk
 include dv/acl/gls/gls.mk
 include dv/acl/coverage.mk
+include dv/acl/formal/formal.mk
 
 # ----------------------------------------------------------------------------
 # Mutants, each on a copy of the RTL against its test
