@@ -15,8 +15,9 @@ create_clock -name clk -period $clock_period [get_ports $clock_port]
 # ----------------------------------------------------------------------------
 # Data ports
 # ----------------------------------------------------------------------------
-# Every port is registered inside the block, so the neighbour gets the larger
-# share of the cycle
+# Every input is registered near the port and every output comes from a
+# register or a short path, so the neighbour gets the larger share of the
+# cycle
 set port_delay_max [expr {0.20 * $clock_period}]
 set port_delay_min [expr {0.02 * $clock_period}]
 set port_load      2.0

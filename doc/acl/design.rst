@@ -379,8 +379,10 @@ write sets the entry's valid bit, and the tree masks the priority with the
 hit bit, so none of them is reset.
 
 Each entry gate is an aks_clock_gate, which holds the platform's
-ICGx1_ASAP7_75t_R cell in the macro build and a latch model otherwise. Its
-test enable is tied low.
+ICGx1_ASAP7_75t_R cell in the macro build and a latch model otherwise. The
+block has no scan, so every gate's test enable is tied low. A scan insertion
+must bring a scan enable to these pins, or the 164,000 gated flops cannot
+shift.
 
 By estimate, the 512 entries of 305 stored bits are about 156,000 flops,
 which with the compare logic and the tree come to about 65,000 um2 of
@@ -402,8 +404,11 @@ Three tree levels in one T stage                          2.3 ns
 Index decode for the 512 entry gates at M                 1.0 ns
 ========================================================  ========
 
-s_key_tready_o is a small AND of ENABLE, the counter ready, the registered
-credit flag and the force, and does not depend on s_key_tvalid_i.
+s_key_tready_o is an AND of ENABLE, the counter ready, the registered credit
+flag and the inverted force. The force compares the oldest command's age with
+UPDATE_WAIT and the free status places with the commands in flight, so it is
+the longest of these terms (more than 1.3 ns of slack in synthesis). s_key_tready_o does not
+depend on s_key_tvalid_i.
 
 7 Reset
 =======
