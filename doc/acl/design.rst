@@ -381,7 +381,7 @@ hit bit, so none of them is reset.
 Each entry gate is an aks_clock_gate, which holds the platform's
 ICGx1_ASAP7_75t_R cell in the macro build and a latch model otherwise. The
 block has no scan, so every gate's test enable is tied low. A scan insertion
-must bring a scan enable to these pins, or the 164,000 gated flops cannot
+must bring a scan enable to these pins, or the 156,000 gated flops cannot
 shift.
 
 By estimate, the 512 entries of 305 stored bits are about 156,000 flops,
