@@ -1,0 +1,17 @@
++incdir+${AKS_ROOT}/rtl/common
+${AKS_ROOT}/rtl/acl/aks_acl_pkg.sv
+${AKS_ROOT}/rtl/common/aks_fifo.sv
+${AKS_ROOT}/rtl/common/aks_ram_1r1w.sv
+${AKS_ROOT}/rtl/common/aks_ram_1rw.sv
+${AKS_ROOT}/rtl/common/aks_clock_gate.sv
+${AKS_ROOT}/rtl/acl/aks_acl_intake.sv
+${AKS_ROOT}/rtl/acl/aks_acl_bank.sv
+${AKS_ROOT}/rtl/acl/aks_acl_match.sv
+${AKS_ROOT}/rtl/acl/aks_acl_tree_stage.sv
+${AKS_ROOT}/rtl/acl/aks_acl_resolve.sv
+${AKS_ROOT}/rtl/acl/aks_acl_result.sv
+${AKS_ROOT}/rtl/acl/aks_acl_count.sv
+${AKS_ROOT}/rtl/acl/aks_acl_update.sv
+${AKS_ROOT}/dv/acl/formal/aks_fv_acl_order.sv
+${AKS_ROOT}/dv/acl/formal/aks_fv_acl_status.sv
+${AKS_ROOT}/dv/acl/formal/aks_fv_acl_gate.sv
