@@ -4,23 +4,59 @@
 // ============================================================================
 
   // --------------------------------------------------------------------------
-  // Filler flow and scripted patterns
+  // Key and result log
+  // --------------------------------------------------------------------------
+  static bit              port_log_on;
+  static int unsigned     tag_taken_at[longint unsigned];
+  static longint unsigned cycle_of_tag[int unsigned];
+  static result_t         result_of_tag[int unsigned];
+
+  static task port_log();
+    key_user_t user;
+    result_t   result;
+    while (port_log_on) begin
+      @(posedge clk);
+      if (key_tvalid === 1'b1 && key_tready === 1'b1) begin
+        user = key_tuser;
+        tag_taken_at[cycle] = user.tag;
+        cycle_of_tag[user.tag] = cycle;
+      end
+      if (res_tvalid === 1'b1 && res_tready === 1'b1) begin
+        result = res_tdata;
+        result_of_tag[result.tag] = result;
+      end
+    end
+  endtask
+
+  static function void clear_port_log();
+    tag_taken_at.delete();
+    cycle_of_tag.delete();
+    result_of_tag.delete();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Filler flow
   // --------------------------------------------------------------------------
   static bit        filler_on;
   static key_bits_t filler_key;
 
+  // Refill one key at a time, at the falling edge and only into an empty
+  // feed. The source never runs dry, and a pattern queued after a COMMAND
+  // write waits behind at most the key already on the bus.
   static task filler_stream();
     while (filler_on) begin
-      while (feed.pending() < 8) feed.push_key(filler_key, random_length());
-      @(posedge clk);
+      @(negedge clk);
+      if (filler_on && feed.pending() == 0) feed.push_key(filler_key, random_length());
     end
   endtask
 
   static task start_filler(key_bits_t key);
-    filler_key = key;
-    filler_on  = 1;
+    filler_key  = key;
+    filler_on   = 1;
+    port_log_on = 1;
     fork
       filler_stream();
+      port_log();
     join_none
   endtask
 
@@ -28,20 +64,39 @@
     filler_on = 0;
     @(posedge clk);
     drain_keys();
+    port_log_on = 0;
   endtask
 
-  // A pattern is a string of E (the counted flow), F (the filler flow) and
-  // '.' (a hole). With UPDATE_WAIT at 32, a command pushed just before the
-  // pattern is pending when the hole comes, and takes the hole as its bubble.
+  // --------------------------------------------------------------------------
+  // Scripted patterns
+  // --------------------------------------------------------------------------
+  // A pattern is a string of E (the counted flow), F (the other flow) and
+  // '.' (a hole). The tag of each key is kept for the placement check.
+  static int unsigned pattern_tags[$];
+  static int unsigned placements_checked;
+
   static task push_pattern(string pattern, key_bits_t counted, key_bits_t other);
     for (int position = 0; position < pattern.len(); position++) begin
       case (pattern[position])
-        "E": feed.push_key(counted, random_length());
-        "F": feed.push_key(other, random_length());
+        "E": begin
+          pattern_tags.push_back(feed.next_tag);
+          feed.push_key(counted, random_length());
+        end
+        "F": begin
+          pattern_tags.push_back(feed.next_tag);
+          feed.push_key(other, random_length());
+        end
         default: feed.push_hole();
       endcase
     end
   endtask
+
+  static function int find_hole(string pattern);
+    for (int position = 0; position < pattern.len(); position++) begin
+      if (pattern[position] == ".") return position;
+    end
+    return -1;
+  endfunction
 
   static function int unsigned count_before_hole(string pattern);
     int unsigned count;
@@ -62,50 +117,171 @@
     return count;
   endfunction
 
-  // Queues the pattern up to its hole, pushes READ_COUNTERS, then queues
-  // the hole and the rest, and checks that the payload counts exactly the
-  // hits ahead of the hole. counted_since_reset holds the hits of the entry
-  // since its last reset, as queued. The hole must come while the command
-  // waits, or the command may be forced into another slot.
-  static task read_in_hole(int unsigned entry, bit clear, string pattern, key_bits_t counted,
-                              key_bits_t other, ref longint unsigned counted_since_reset);
-    int unsigned     version;
+  // --------------------------------------------------------------------------
+  // Placement check
+  // --------------------------------------------------------------------------
+  static function string slot_text(int position, int hole);
+    int distance;
+    distance = position < hole ? hole - position : position - hole;
+    return $sformatf(
+        "%0d slot%s %s the gap",
+        distance,
+        distance == 1 ? "" : "s",
+        position < hole ? "before" : "after"
+    );
+  endfunction
+
+  // A command issues in the first cycle without a key handshake. The check
+  // passes only if a key was taken in every cycle from the COMMAND write up
+  // to the hole, the pattern's keys sit in consecutive cycles around that
+  // one free cycle, and each of them hit the entry of its own flow.
+  static function void check_placement(string pattern, int unsigned entry, int unsigned other_entry,
+                                       longint unsigned write_cycle);
+    string           name;
     int              hole;
+    int unsigned     key;
+    int unsigned     tag;
+    int unsigned     wanted_entry;
+    longint unsigned first;
+    longint unsigned gap;
+    longint unsigned taken;
+    string           where;
+    string           seen;
+    result_t         result;
+
+    name = $sformatf("READ_COUNTERS in the hole of \"%s\"", pattern);
+    hole = find_hole(pattern);
+    if (hole < 0 || pattern_tags.size() != pattern.len() - 1) begin
+      tb_error($sformatf(
+               "%s: %0d keys queued for a pattern with one hole", name, pattern_tags.size()));
+      return;
+    end
+
+    // Slot of the first key fixes the slots of the rest
+    if (!cycle_of_tag.exists(pattern_tags[0])) begin
+      tb_error($sformatf("%s: its first key was never taken", name));
+      return;
+    end
+    first = cycle_of_tag[pattern_tags[0]] - (hole == 0 ? 1 : 0);
+    gap   = first + hole;
+
+    // Keys in consecutive slots, each on its flow's entry
+    key   = 0;
+    for (int position = 0; position < pattern.len(); position++) begin
+      if (position == hole) continue;
+      tag = pattern_tags[key];
+      key++;
+      where = slot_text(position, hole);
+      taken = cycle_of_tag.exists(tag) ? cycle_of_tag[tag] : 0;
+      if (taken != first + position) begin
+        tb_error($sformatf(
+                 "%s: the key %s (tag 0x%04h) was taken at cycle %0d, expected %0d",
+                 name,
+                 where,
+                 tag,
+                 taken,
+                 first + position
+                 ));
+        return;
+      end
+      if (!result_of_tag.exists(tag)) begin
+        tb_error($sformatf("%s: no result for the key of tag 0x%04h", name, tag));
+        return;
+      end
+      result = result_of_tag[tag];
+      seen = result_text(result);
+      wanted_entry = pattern[position] == "E" ? entry : other_entry;
+      if (!result.hit || result.entry != wanted_entry) begin
+        tb_error(
+            $sformatf(
+            "%s: the key %s gave %s, expected a hit on entry %0d", name, where, seen, wanted_entry
+            ));
+        return;
+      end
+    end
+
+    // No earlier free cycle for the command
+    if (gap < write_cycle + 2) begin
+      tb_error($sformatf(
+               "%s: the gap at cycle %0d came before the COMMAND write at %0d took effect",
+               name,
+               gap,
+               write_cycle
+               ));
+      return;
+    end
+    for (longint unsigned slot = write_cycle + 1; slot < gap; slot++) begin
+      if (!tag_taken_at.exists(slot)) begin
+        tb_error($sformatf(
+                 "%s: no key was taken at cycle %0d, between the COMMAND write at %0d and the gap at %0d",
+                 name,
+                 slot,
+                 write_cycle,
+                 gap
+                 ));
+        return;
+      end
+    end
+    if (tag_taken_at.exists(gap)) begin
+      tb_error($sformatf("%s: a key was taken at cycle %0d, in the gap", name, gap));
+      return;
+    end
+    placements_checked++;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Counter read in a hole
+  // --------------------------------------------------------------------------
+  // Pushes READ_COUNTERS, then queues the whole pattern at once so that no
+  // filler key gets between its keys and the hole. With UPDATE_WAIT at 32 the
+  // command is still waiting when the hole comes and takes it as its bubble.
+  // The payload must count exactly the hits ahead of the hole.
+  // counted_since_reset holds the hits of the entry since its last reset.
+  static task read_in_hole(int unsigned entry, int unsigned other_entry, bit clear, string pattern,
+                           key_bits_t counted, key_bits_t other,
+                           ref longint unsigned counted_since_reset);
+    int unsigned     version;
+    int unsigned     last_tag;
     longint unsigned expected;
     longint unsigned holes;
-    hole = pattern.len();
-    for (int position = 0; position < pattern.len(); position++) begin
-      if (pattern[position] == "." && hole == pattern.len()) hole = position;
-    end
+    longint unsigned write_cycle;
+    longint unsigned start;
+    longint unsigned packets;
     expected = counted_since_reset + count_before_hole(pattern);
     if (clear) counted_since_reset = count_all(pattern) - count_before_hole(pattern);
     else counted_since_reset += count_all(pattern);
 
-    while (feed.pending() > 8) @(posedge clk);
-    push_pattern(pattern.substr(0, hole - 1), counted, other);
-    while (feed.pending() > 8) @(posedge clk);
+    clear_port_log();
+    pattern_tags.delete();
     holes = feed.holes_taken;
     read_counters(entry, clear, 0);
     version = last_version;
-    repeat (4) @(posedge clk);
-    push_pattern(pattern.substr(hole, pattern.len() - 1), counted, other);
+    write_cycle = scoreboard.commands[version-1].write_cycle;
+    push_pattern(pattern, counted, other);
     pop_all();
-    if (feed.holes_taken == holes ||
-        feed.last_hole_cycle + 2 > scoreboard.commands[version-1].write_cycle + UPDATE_WAIT_MAX) begin
+
+    // Results of the keys behind the hole
+    last_tag = pattern_tags[pattern_tags.size()-1];
+    start = cycle;
+    while (!result_of_tag.exists(last_tag) && cycle - start < 200) @(posedge clk);
+
+    if (feed.holes_taken == holes || feed.last_hole_cycle + 2 > write_cycle + UPDATE_WAIT_MAX) begin
       tb_error($sformatf(
                "the hole of \"%s\" was not taken within the wait of its command, so the test is void",
                pattern
                ));
       return;
     end
+    check_placement(pattern, entry, other_entry, write_cycle);
     if (!scoreboard.commands[version-1].body_seen) return;
-    if (scoreboard.payload_packets(version) != expected) begin
+    packets = scoreboard.payload_packets(version);
+    if (packets != expected) begin
       tb_error($sformatf(
                "READ_COUNTERS%s of entry %0d in the hole of \"%s\" returned %0d packets, expected %0d",
                clear ? " with CLEAR" : "",
                entry,
                pattern,
-               scoreboard.payload_packets(version),
+               packets,
                expected
                ));
     end
@@ -118,6 +294,7 @@
     key_bits_t       counted;
     key_bits_t       other;
     int unsigned     entry;
+    int unsigned     other_entry;
     longint unsigned since_reset;
     string           pattern;
     localparam int unsigned RUN = 6;
@@ -128,10 +305,12 @@
     counted = flow_key(61);
     other = flow_key(62);
     entry = 2 * BANK_SIZE - 1;
+    other_entry = 1;
     write_entry(entry, exact_rule(counted, 20, 32'h6100_0000));
-    write_entry(1, exact_rule(other, 20, 32'h6200_0000));
+    write_entry(other_entry, exact_rule(other, 20, 32'h6200_0000));
     pop_all();
     since_reset = 0;
+    placements_checked = 0;
     start_filler(other);
 
     for (int pass = 0; pass < 2; pass++) begin
@@ -142,7 +321,7 @@
           pattern = {pattern, "E"};
         end
         if (offset == RUN) pattern = {pattern, "."};
-        read_in_hole(entry, pass == 0, pattern, counted, other, since_reset);
+        read_in_hole(entry, other_entry, pass == 0, pattern, counted, other, since_reset);
         repeat (8) @(posedge clk);
       end
     end
@@ -155,6 +334,7 @@
       pop_all();
     end
     stop_filler();
+    tb_note($sformatf("%0d counter reads placed in their holes", placements_checked));
     end_of_test();
   endtask
 
@@ -165,6 +345,7 @@
     key_bits_t       counted;
     key_bits_t       other;
     int unsigned     entry;
+    int unsigned     other_entry;
     longint unsigned since_reset;
     string           pattern;
     string           with_hole;
@@ -176,10 +357,12 @@
     counted = flow_key(71);
     other = flow_key(72);
     entry = ENTRY_COUNT / 2 + 3;
+    other_entry = ENTRY_COUNT / 2 + 4;
     write_entry(entry, exact_rule(counted, 30, 32'h7100_0000));
-    write_entry(ENTRY_COUNT / 2 + 4, exact_rule(other, 30, 32'h7200_0000));
+    write_entry(other_entry, exact_rule(other, 30, 32'h7200_0000));
     pop_all();
     since_reset = 0;
+    placements_checked = 0;
     start_filler(other);
 
     for (int spacing = 1; spacing <= 4; spacing++) begin
@@ -195,9 +378,11 @@
       for (hole = 0; hole <= pattern.len(); hole++) begin
         with_hole = {pattern.substr(0, hole - 1), ".", pattern.substr(hole, pattern.len() - 1)};
         if (hole == 0) with_hole = {".", pattern};
-        read_in_hole(entry, (hole + spacing) % 3 != 0, with_hole, counted, other, since_reset);
+        read_in_hole(entry, other_entry, (hole + spacing) % 3 != 0, with_hole, counted, other,
+                     since_reset);
       end
     end
     stop_filler();
+    tb_note($sformatf("%0d counter reads placed in their holes", placements_checked));
     end_of_test();
   endtask
