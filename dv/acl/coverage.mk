@@ -15,8 +15,8 @@ ACL_COV_POINTS  := $(wildcard $(AKS_ROOT)/dv/acl/cover/aks_cov_acl_*.sv)
 # ----------------------------------------------------------------------------
 # A model is named like a test build. These are the fewest runs that hit
 # every cover point. Only reset_in_clear resets the block in the counter
-# clear, and only cmd_fifo_full issues a read-and-clear between two hits on
-# its entry.
+# clear. cmd_fifo_full, read_clear_offsets and counter_spacing issue a
+# read-and-clear between two hits on one entry.
 ACL_COV_TESTS := \
   acl512:all_match:1 \
   acl512:random_rules:14 \
