@@ -26,7 +26,7 @@ timeout 300
 [engines]
 prove: smtbmc bitwuzla
 acl_gate: abc pdr
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 order: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_acl_pkg.sv aks_fifo.sv aks_ram_1rw.sv aks_clock_gate.sv aks_acl_intake.sv aks_acl_bank.sv aks_acl_match.sv aks_acl_tree_stage.sv aks_acl_resolve.sv aks_acl_result.sv aks_fv_acl_order.sv --top aks_fv_acl_order -G ENTRY_COUNT=8 -G BANK_COUNT=2
