@@ -21,7 +21,7 @@ The table below lists the blocks.
 | `rtl/acl/`        | Aksu-ACL units, package, top and file list (`aks_acl.f`) |
 | `dv/common/`      | Bus-functional models of the blocks' ports (stream source, stream sink with backpressure, AXI4-Lite host), behavioural RAM macro models, test settings, and the test and coverage summaries |
 | `dv/lpm/`         | Aksu-LPM testbench, tests, unit testbenches, cover points, proofs, gate-level runs, Murphi models, mutants, coverage waivers and known issues |
-| `dv/acl/`         | Aksu-ACL testbench, tests, unit testbenches of the hit counters and the priority resolver, mutants and known issues |
+| `dv/acl/`         | Aksu-ACL testbench, tests, unit testbenches of the hit counters and the priority resolver, cover points, proofs, gate-level runs, mutants, coverage waivers and known issues |
 | `dv/tests/cases/` | Test inputs written for the blocks |
 | `doc/lpm/`        | Aksu-LPM interface specification, design description and design review |
 | `doc/acl/`        | Aksu-ACL interface specification, design description and design review |
@@ -47,8 +47,8 @@ block (`make lint-lpm`, `make test-lpm` and so on run one block alone).
 | `make lint`     | Verilator -Wall and slang on each shipped build, waivers with their reasons in rtl/common/lint/waivers.vlt and in each block's lint folder (rtl/lpm/lint/waivers.vlt) |
 | `make test`     | The unit testbenches and every top-level test of each build in the simulator and in Verilator, with assertions on; one line per test of every block and a final line `N passed, N failed`. For Aksu-LPM these are the unit testbenches of the completion buffer and the range-write engine and the top-level tests of both builds, and static_group also runs on the RTL of the macro build with the behavioural macro models of dv/common/gls. For Aksu-ACL these are the unit testbenches of the hit counters and the priority resolver, and the top-level tests at 512 entries in both simulators and at 64, 128, 256 and 1,024 entries and one and eight banks in the simulator, and all_match and random_rules also run on the RTL of the macro build with the macro models and the platform's clock-gate cell model |
 | `make elab`     | The synthesis tool's check for latches, combinational loops and undriven or multiply driven nets |
-| `make coverage` | Line and branch coverage in Verilator over a set of tests, against 90%, with the test plan's cover points; exclusions and their reasons are in each block's waivers (dv/lpm/coverage_waivers). Aksu-LPM only so far |
-| `make formal`   | SymbiYosys proofs at small sizes and the same properties as assertions in the simulator. For Aksu-LPM these cover the FIFO, register slice, ID pool, arbiter, quarantine order and retirement, group ownership and counts, range exclusivity, completion order and read-ID lifetime (dv/lpm/formal/README.rst). Aksu-LPM only so far |
+| `make coverage` | Line and branch coverage in Verilator over a set of tests, against 90%, with the test plan's cover points; exclusions and their reasons are in each block's waivers (dv/lpm/coverage_waivers, dv/acl/coverage_waivers) |
+| `make formal`   | SymbiYosys proofs at small sizes and the same properties as assertions in the simulator. For Aksu-LPM these cover the FIFO, register slice, ID pool, arbiter, quarantine order and retirement, group ownership and counts, range exclusivity, completion order and read-ID lifetime (dv/lpm/formal/README.rst). For Aksu-ACL they cover the hit counters against a plain counter array, the priority resolver against a linear search, the clock-gate model, and the bubble order, result flow and status order of the units wired together (dv/acl/formal/README.rst) |
 | `make mutants`  | Each block's 30 mutants, each on a copy of the RTL against its test, by dv/common/mutants.sh (dv/lpm/mutants/ and dv/acl/mutants/, each with its table and README) |
 
 A failing test that is on its block's known-issues list
