@@ -51,6 +51,11 @@ def write_reference(args, macros, run_dir):
     """The RTL as one flat module, with the macros as boxes"""
     command = ["gatesyn", "ref", "--top", args.top, "-o", str(run_dir / "in" / "ref.v"),
                "--findings", str(run_dir / "ref.findings")]
+
+    # The cell libraries are read so that cells placed by name in the RTL,
+    # such as the clock gate of aks_clock_gate, are modelled and not boxed
+    for liberty in args.cell_lib:
+        command += ["--lib", liberty]
     for name, liberty in macros:
         command += ["--lib", liberty, "--blackbox", name]
     for define in args.define:
