@@ -30,8 +30,12 @@ module aks_fifo #(
 
   assign push_ready_o = (level_q != LEVEL_W'(DEPTH));
   assign pop_valid_o  = (level_q != '0);
-  assign pop_data_o   = storage_q[rd_ptr_q];
   assign level_o      = level_q;
+
+  // A read pointer past the last entry returns zero. It cannot occur after
+  // reset, but at a depth that is not a power of two its x could not be
+  // matched by any netlist in an equivalence check.
+  assign pop_data_o   = (32'(rd_ptr_q) < DEPTH) ? storage_q[rd_ptr_q] : '0;
 
   assign push         = push_valid_i && push_ready_o;
   assign pop          = pop_valid_o && pop_ready_i;
