@@ -12,6 +12,8 @@ ACL_OUT := $(BUILD)/acl
 ACL_BUILDS := acl512
 BUILDS     += $(ACL_BUILDS)
 
+SIGNOFF_BUILDS += $(ACL_BUILDS)
+
 build_block_acl512 := acl
 build_top_acl512   := aks_acl
 build_files_acl512 := rtl/acl/aks_acl.f
