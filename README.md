@@ -10,7 +10,7 @@ The table below lists the blocks.
 | Block    | Function                                                                      | Status         |
 |----------|-------------------------------------------------------------------------------|----------------|
 | Aksu-LPM | IPv4 longest-prefix match at one lookup per clock, with hitless route updates | Release 1.0    |
-| Aksu-ACL | Multi-field ACL classifier with hitless rule update                           | Built and tested, not yet released |
+| Aksu-ACL | Multi-field ACL classifier with hitless rule update                           | Release 1.0    |
 
 ## Repository layout
 
@@ -62,8 +62,8 @@ Targets outside CI:
 | Target                | What it does |
 |-----------------------|--------------|
 | `make synth`          | Synthesis of every top at full size on ASAP7, with a summary of slack, worst paths, cells, area and macros |
-| `make pnr`            | Release sign-off of the Aksu-LPM tops at full size (the ACL's layout is not yet set up): synthesis, placement and routing under OpenROAD-flow-scripts on ASAP7 from one configuration (syn/layout.mk) and the block's synthesis SDC, a check of the layout reports (syn/layout_check.py), the equivalence checker on each routed netlist against its RTL, and static_group and a reset from X on each synthesized netlist in the simulator |
-| `make equiv-synth`    | The equivalence checker on each synthesized Aksu-LPM netlist against its RTL |
+| `make pnr`            | Release sign-off of the Aksu-LPM tops and of aks_acl at 512 entries, each at full size: synthesis, placement and routing under OpenROAD-flow-scripts on ASAP7 from one configuration (syn/layout.mk) and the block's synthesis SDC, a check of the layout reports (syn/layout_check.py), the equivalence checker on each routed netlist against its RTL, and one top-level test (static_group for Aksu-LPM, all_match for Aksu-ACL) and a reset from X on each synthesized netlist in the simulator |
+| `make equiv-synth`    | The equivalence checker on each synthesized netlist against its RTL |
 | `make exhaustion-full`| Aksu-LPM group exhaustion at the full 65,536 groups (about 9.6 million cycles) |
 | `make model`          | The Murphi models of the Aksu-LPM update protocol (needs the rumur package) |
 
@@ -242,7 +242,7 @@ are described in [doc/acl/design.rst](doc/acl/design.rst), and the design
 review's findings with their covering tests are in
 [doc/acl/design_review.rst](doc/acl/design_review.rst). Software sees the
 block through [sw/aks_acl_regs.h](sw/aks_acl_regs.h). The BUILD register reads
-version 0x0001: the block is not yet released.
+version 0x0100, release 1.0.
 
 ### Features
 
@@ -275,19 +275,33 @@ the make target that measured each.
 | The same at 512 with a WRITE_ENTRY every 400 cycles and a READ_COUNTERS every 1,000 | 0.99 | 0.9965 | `make test` (throughput_commands) |
 | Key handshake to result valid, ENTRY_COUNT 64 / 512 / 1,024, cycles | 16 | 7 / 8 / 9 | `make test` (latency) |
 | COMMAND write to its status, bursts of four at UPDATE_WAIT 1 to 32, worst, cycles | 64 | 47 | `make test` (command_latency) |
-| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate | 0 ps | +286 ps | `make synth` |
-| Standard cells, registers, area | | 386,139 cells, 168,167 registers, 73,463 µm² | `make synth` |
-| Macros | | 2 fakeram7_256x32, 8 fakeregfile_128x64 | `make synth` |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate | 0 ps | +196 ps | `make synth` |
+| Standard cells, registers, area after synthesis | | 386,098 cells, 168,167 registers, 73,461 µm² | `make synth` |
+| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner | 0 ps | +821.6 / +1816.0 ps | `make pnr` |
+| Worst hold slack after routing, slow (WC) / fast (BC) corner | 0 ps | +54.8 / +19.5 ps | `make pnr` |
+| Unrouted nets and router DRC violations | 0 | 0 and 0 | `make pnr` |
+| Standard cells and their area after routing | | 439,871 cells, 75,461 µm² | `make pnr` |
+| Macros | | 2 fakeram7_256x32, 8 fakeregfile_128x64 (2,949 µm²) | `make pnr` |
+| Core utilization, routed wire length | | 48.0%, 2.65 m | `make pnr` |
+| Routed netlist equal to the RTL, clock gates included | proof | equivalent | `make pnr` |
+| all_match and reset from X on the synthesized netlist | pass | pass / pass | `make pnr` |
+| Line / branch coverage of the RTL | 90% | 97.4% / 95.0% | `make coverage` |
+| Test-plan cover points hit | 22 of 22 | 22 of 22 | `make coverage` |
+| Proofs of the counters, the resolver, bubble order, flow and status order | pass | 6 proofs passed, all covers reached | `make formal` |
 | Mutants killed, of 30 | 28, at most two waived | 30 killed | `make mutants` |
 
 The command latency is measured to the CMD_LEVEL read that first shows the
 status, so it can exceed the true figure by the length of one read. The
-synthesis netlist timed without buffer trees shows -31 ps on tree stage T1,
-and the layout has not been run, so the clock after routing is not yet
-shown.
+block is laid out whole at 512 entries, the shipped size, because it routes
+clean there: the requirements allow reduced sizes past 40,000 cells, and none
+was needed. The synthesis netlist timed with an ideal clock and without
+buffer trees shows -44.6 ps on tree stage T1, which the buffering and sizing
+of layout remove: no path of the routed block has less than +821.6 ps of
+setup slack at the slow corner.
 
 ### Known issues
 
 Open items are listed, one line each with its reason, in
-[dv/acl/known_issues.txt](dv/acl/known_issues.txt). Coverage, proofs and
-layout of the ACL are not yet run.
+[dv/acl/known_issues.txt](dv/acl/known_issues.txt). None of them is a known
+fault of the RTL. They state what the proofs, the macro models and the
+Verilator runs leave unchecked.
