@@ -43,7 +43,8 @@ ACL_DIRECTED := \
   refused_push_race \
   push_issue_race \
   control_race \
-  reset_known
+  reset_known \
+  axil_protocol
 
 # Directed tests depend on ENTRY_COUNT through entry bounds, banks and the
 # clear, so they run at the smallest and the shipped size

@@ -30,6 +30,7 @@ module aks_bfm_axil_host #(
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_ABORTED = 2'bxx;
 
   typedef struct {
@@ -43,12 +44,31 @@ module aks_bfm_axil_host #(
     logic [1:0]  resp;
   } answer_t;
 
+  typedef struct {
+    request_t    request;
+    logic [2:0]  prot;
+    int unsigned address_wait;
+    int unsigned data_wait;
+    int unsigned response_wait;
+    bit          address_done;
+    bit          data_done;
+  } flight_t;
+
   // --------------------------------------------------------------------------
   // Settings and state
   // --------------------------------------------------------------------------
   int unsigned response_delay_max = 3;
   int unsigned access_timeout = 10_000;
   bit          errors_forwarded = 0;
+
+  // Random timing per transfer, off by default. Change random_timing only
+  // while both channels are idle.
+  bit          random_timing = 0;
+  int unsigned skew_max = 6;
+  int unsigned ready_delay_min = 0;
+  int unsigned ready_delay_max = 12;
+  int unsigned writes_in_flight_max = 2;
+  int unsigned reads_in_flight_max = 2;
 
   // A request of the channel is waiting or in progress
   bit          write_busy = 0;
@@ -59,13 +79,13 @@ module aks_bfm_axil_host #(
   int unsigned write_abandoned = 0;
   int unsigned read_abandoned = 0;
   int unsigned error_count = 0;
-  string       error_messages          [$];
+  string       error_messages           [$];
   event        error_raised;
 
-  request_t    write_requests          [$];
-  request_t    read_requests           [$];
-  answer_t     write_answers           [int unsigned];
-  answer_t     read_answers            [int unsigned];
+  request_t    write_requests           [$];
+  request_t    read_requests            [$];
+  answer_t     write_answers            [int unsigned];
+  answer_t     read_answers             [int unsigned];
   int unsigned write_tickets = 0;
   int unsigned read_tickets = 0;
   event        write_requested;
@@ -157,7 +177,10 @@ module aks_bfm_axil_host #(
     int unsigned delay;
     bit          completed;
     forever begin
-      while (write_requests.size() == 0) @(write_requested);
+      while (write_requests.size() == 0 || random_timing) begin
+        if (random_timing) start_engines();
+        @(write_requested);
+      end
       request = write_requests[0];
       write_busy = 1;
       awaddr_o  <= request.address;
@@ -225,7 +248,10 @@ module aks_bfm_axil_host #(
     int unsigned delay;
     bit          completed;
     forever begin
-      while (read_requests.size() == 0) @(read_requested);
+      while (read_requests.size() == 0 || random_timing) begin
+        if (random_timing) start_engines();
+        @(read_requested);
+      end
       request   = read_requests[0];
       read_busy = 1;
       araddr_o  <= request.address;
@@ -277,6 +303,293 @@ module aks_bfm_axil_host #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Channel engines for random timing
+  // --------------------------------------------------------------------------
+  // Each engine runs the whole of its direction one edge at a time, so that
+  // every output is assigned once per edge. A write's AW and W rise apart by
+  // up to skew_max cycles in either order, and each ready rises a random
+  // delay after the handshakes it waits for. Up to writes_in_flight_max
+  // writes and reads_in_flight_max reads are on the bus at once, so a second
+  // AW and W can meet a held B. Requests made in reset wait until rst_ni is
+  // high, and a reset abandons every transfer on the bus.
+  function automatic int unsigned ready_delay();
+    return $urandom_range(ready_delay_max, ready_delay_min);
+  endfunction
+
+  function automatic void answer_write(logic [1:0] resp, bit completed);
+    answer_t answer;
+    answer.resp = resp;
+    answer.data = '0;
+    if (!completed) write_abandoned++;
+    write_answers[write_served++] = answer;
+    ->write_answered;
+  endfunction
+
+  function automatic void answer_read(logic [31:0] data, logic [1:0] resp, bit completed);
+    answer_t answer;
+    answer.resp = resp;
+    answer.data = data;
+    if (!completed) read_abandoned++;
+    read_answers[read_served++] = answer;
+    ->read_answered;
+  endfunction
+
+  function automatic int first_open(flight_t flights[$], bit data_channel);
+    foreach (flights[slot]) begin
+      if (!(data_channel ? flights[slot].data_done : flights[slot].address_done)) return slot;
+    end
+    return -1;
+  endfunction
+
+  task automatic run_write_engine();
+    flight_t     flights      [$];
+    flight_t     flight;
+    int          address_slot;
+    int          data_slot;
+    int          skew;
+    int unsigned quiet_edges;
+    quiet_edges = 0;
+    forever begin
+      @(posedge clk_i);
+      if (!random_timing && flights.size() == 0) continue;
+
+      // Reset
+      if (!rst_ni) begin
+        while (flights.size() > 0) begin
+          void'(flights.pop_front());
+          answer_write(RESP_ABORTED, 0);
+        end
+        awvalid_o <= 1'b0;
+        wvalid_o  <= 1'b0;
+        bready_o  <= 1'b0;
+        quiet_edges = 0;
+        write_busy  = write_requests.size() > 0;
+        continue;
+      end
+
+      // Handshakes at this edge
+      quiet_edges++;
+      address_slot = first_open(flights, 0);
+      data_slot = first_open(flights, 1);
+      if (address_slot >= 0 && awvalid_o && awready_i) begin
+        flights[address_slot].address_done = 1;
+        quiet_edges = 0;
+      end
+      if (data_slot >= 0 && wvalid_o && wready_i) begin
+        flights[data_slot].data_done = 1;
+        quiet_edges = 0;
+      end
+      if (flights.size() > 0 && bready_o && bvalid_i) begin
+        void'(flights.pop_front());
+        answer_write(bresp_i, 1);
+        quiet_edges = 0;
+      end
+      if (flights.size() > 0 && quiet_edges > access_timeout) begin
+        report($sformatf("write of 0x%0h got no response", flights[0].request.address));
+        while (flights.size() > 0) begin
+          void'(flights.pop_front());
+          answer_write(RESP_ABORTED, 0);
+        end
+        quiet_edges = 0;
+      end
+
+      // New writes
+      while (random_timing && write_requests.size() > 0 && flights.size() < writes_in_flight_max) begin
+        flight.request = write_requests.pop_front();
+        flight.prot = 3'($urandom());
+        skew = int'($urandom_range(2 * skew_max)) - int'(skew_max);
+        flight.address_wait = skew > 0 ? skew : 0;
+        flight.data_wait = skew < 0 ? -skew : 0;
+        flight.response_wait = ready_delay();
+        flight.address_done = 0;
+        flight.data_done = 0;
+        flights.push_back(flight);
+      end
+
+      // Outputs for the next cycle
+      address_slot = first_open(flights, 0);
+      data_slot = first_open(flights, 1);
+      if (address_slot >= 0 && flights[address_slot].address_wait == 0) begin
+        awaddr_o  <= flights[address_slot].request.address;
+        awprot_o  <= flights[address_slot].prot;
+        awvalid_o <= 1'b1;
+      end else begin
+        if (address_slot >= 0) flights[address_slot].address_wait--;
+        awvalid_o <= 1'b0;
+      end
+      if (data_slot >= 0 && flights[data_slot].data_wait == 0) begin
+        wdata_o  <= flights[data_slot].request.data;
+        wstrb_o  <= flights[data_slot].request.strobe;
+        wvalid_o <= 1'b1;
+      end else begin
+        if (data_slot >= 0) flights[data_slot].data_wait--;
+        wvalid_o <= 1'b0;
+      end
+      if (flights.size() > 0 && flights[0].address_done && flights[0].data_done) begin
+        if (flights[0].response_wait == 0) begin
+          bready_o <= 1'b1;
+        end else begin
+          flights[0].response_wait--;
+          bready_o <= 1'b0;
+        end
+      end else begin
+        bready_o <= 1'b0;
+      end
+      write_busy = write_requests.size() > 0 || flights.size() > 0;
+    end
+  endtask
+
+  task automatic run_read_engine();
+    flight_t     flights      [$];
+    flight_t     flight;
+    int          address_slot;
+    int unsigned quiet_edges;
+    quiet_edges = 0;
+    forever begin
+      @(posedge clk_i);
+      if (!random_timing && flights.size() == 0) continue;
+
+      // Reset
+      if (!rst_ni) begin
+        while (flights.size() > 0) begin
+          void'(flights.pop_front());
+          answer_read('x, RESP_ABORTED, 0);
+        end
+        arvalid_o <= 1'b0;
+        rready_o  <= 1'b0;
+        quiet_edges = 0;
+        read_busy   = read_requests.size() > 0;
+        continue;
+      end
+
+      // Handshakes at this edge
+      quiet_edges++;
+      address_slot = first_open(flights, 0);
+      if (address_slot >= 0 && arvalid_o && arready_i) begin
+        flights[address_slot].address_done = 1;
+        quiet_edges = 0;
+      end
+      if (flights.size() > 0 && rready_o && rvalid_i) begin
+        void'(flights.pop_front());
+        answer_read(rdata_i, rresp_i, 1);
+        quiet_edges = 0;
+      end
+      if (flights.size() > 0 && quiet_edges > access_timeout) begin
+        report($sformatf("read of 0x%0h got no response", flights[0].request.address));
+        while (flights.size() > 0) begin
+          void'(flights.pop_front());
+          answer_read('x, RESP_ABORTED, 0);
+        end
+        quiet_edges = 0;
+      end
+
+      // New reads
+      while (random_timing && read_requests.size() > 0 && flights.size() < reads_in_flight_max) begin
+        flight.request = read_requests.pop_front();
+        flight.prot = 3'($urandom());
+        flight.address_wait = $urandom_range(skew_max);
+        flight.data_wait = 0;
+        flight.response_wait = ready_delay();
+        flight.address_done = 0;
+        flight.data_done = 1;
+        flights.push_back(flight);
+      end
+
+      // Outputs for the next cycle
+      address_slot = first_open(flights, 0);
+      if (address_slot >= 0 && flights[address_slot].address_wait == 0) begin
+        araddr_o  <= flights[address_slot].request.address;
+        arprot_o  <= flights[address_slot].prot;
+        arvalid_o <= 1'b1;
+      end else begin
+        if (address_slot >= 0) flights[address_slot].address_wait--;
+        arvalid_o <= 1'b0;
+      end
+      if (flights.size() > 0 && flights[0].address_done) begin
+        if (flights[0].response_wait == 0) begin
+          rready_o <= 1'b1;
+        end else begin
+          flights[0].response_wait--;
+          rready_o <= 1'b0;
+        end
+      end else begin
+        rready_o <= 1'b0;
+      end
+      read_busy = read_requests.size() > 0 || flights.size() > 0;
+    end
+  endtask
+
+  // The engines are forked on first use rather than started as initial
+  // blocks. Extra processes change Verilator's random sequences, and a
+  // testbench that never sets random_timing must run exactly as before.
+  bit engines_started = 0;
+
+  task automatic start_engines();
+    if (engines_started) return;
+    engines_started = 1;
+    fork
+      run_write_engine();
+      run_read_engine();
+    join_none
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Handshake counts since reset
+  // --------------------------------------------------------------------------
+  longint unsigned aw_handshakes;
+  longint unsigned w_handshakes;
+  longint unsigned b_handshakes;
+  longint unsigned ar_handshakes;
+  longint unsigned r_handshakes;
+  int unsigned     writes_open_max = 0;
+  int unsigned     reads_open_max = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aw_handshakes <= 0;
+      w_handshakes  <= 0;
+      b_handshakes  <= 0;
+      ar_handshakes <= 0;
+      r_handshakes  <= 0;
+    end else begin
+      if (awvalid_o && awready_i) aw_handshakes <= aw_handshakes + 1;
+      if (wvalid_o && wready_i) w_handshakes <= w_handshakes + 1;
+      if (bvalid_i && bready_o) b_handshakes <= b_handshakes + 1;
+      if (arvalid_o && arready_i) ar_handshakes <= ar_handshakes + 1;
+      if (rvalid_i && rready_o) r_handshakes <= r_handshakes + 1;
+    end
+  end
+
+  // Orders and overlaps that the port went through, for the test logs
+  longint unsigned data_led_cycles = 0;
+  longint unsigned address_led_cycles = 0;
+  longint unsigned b_held_cycles = 0;
+  longint unsigned r_held_cycles = 0;
+  longint unsigned overlap_cycles = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1) begin
+      if (w_handshakes > aw_handshakes) data_led_cycles++;
+      if (aw_handshakes > w_handshakes) address_led_cycles++;
+      if (bvalid_i && !bready_o) b_held_cycles++;
+      if (rvalid_i && !rready_o) r_held_cycles++;
+      if ((aw_handshakes > b_handshakes || w_handshakes > b_handshakes) &&
+          ar_handshakes > r_handshakes) begin
+        overlap_cycles++;
+      end
+      if (aw_handshakes > b_handshakes && w_handshakes > b_handshakes) begin
+        automatic
+        longint unsigned
+        taken = aw_handshakes < w_handshakes ? aw_handshakes : w_handshakes;
+        if (taken - b_handshakes > writes_open_max) writes_open_max = int'(taken - b_handshakes);
+      end
+      if (ar_handshakes - r_handshakes > reads_open_max) begin
+        reads_open_max = int'(ar_handshakes - r_handshakes);
+      end
+    end
+  end
+
   // verilog_format: off
   // --------------------------------------------------------------------------
   // Checks on the block's side
@@ -295,13 +608,27 @@ module aks_bfm_axil_host #(
   assert property (held_until_taken(rvalid_i, rready_o, {rdata_i, rresp_i}))
   else report("R dropped or changed before RREADY");
 
+  // The block may take any number of accesses at once, but never answers
+  // more than it has taken
   b_unasked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid_i |-> write_busy)
-  else report("B without a write");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bvalid_i |-> aw_handshakes > b_handshakes && w_handshakes > b_handshakes)
+  else report("B without an AW and W handshake awaiting it");
 
   r_unasked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid_i |-> read_busy)
-  else report("R without a read");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rvalid_i |-> ar_handshakes > r_handshakes)
+  else report("R without an AR handshake awaiting it");
+
+  b_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bvalid_i |-> bresp_i == RESP_OKAY || bresp_i == RESP_SLVERR)
+  else report($sformatf("B with response %b", bresp_i));
+
+  r_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rvalid_i |-> rresp_i == RESP_OKAY || rresp_i == RESP_SLVERR)
+  else report($sformatf("R with response %b", rresp_i));
 
   // verilog_format: on
 

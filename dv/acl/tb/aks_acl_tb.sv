@@ -419,6 +419,7 @@ module aks_acl_tb;
     `include "aks_acl_test_cover.svh"
     `include "aks_acl_test_perf.svh"
     `include "aks_acl_test_gate.svh"
+    `include "aks_acl_test_axil.svh"
   endclass
 
   // --------------------------------------------------------------------------

@@ -354,6 +354,7 @@
       "control_race": test_control_race();
       "reset_known": test_reset_known();
       "reset_in_clear": test_reset_in_clear();
+      "axil_protocol": test_axil_protocol();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
