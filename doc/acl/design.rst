@@ -424,25 +424,44 @@ starts when reset ends.
 8 What Was Run
 ==============
 
-The checks run on this RTL are listed in the table below, with their
-results. The figures are repeated with their targets in the README.
+Release 1.0 is the RTL whose BUILD register reads 0x0100. The checks run on
+it for the release are listed in the table below, with their results. The
+figures are repeated with their targets in the README.
 
-============  ====================================================  ==============================================
-Check         Scope                                                 Result
-============  ====================================================  ==============================================
-make lint     Verilator -Wall and slang on aks_acl at 512 entries   Clean, with the common reset waiver only
-make test     Unit testbenches of the hit counters and the          96 runs passed, 0 failed
-              resolver, and the top-level tests in both
-              simulators (dv/acl/dv.mk)
-make elab     Latches, loops, undriven and multiply driven nets     Passed in the macro build, with the
-              of aks_acl                                            clock-gate cell and the RAM macros as black
-                                                                    boxes
-make synth    aks_acl at 512 entries, slow corner, 3.125 ns         +286 ps by the layout estimate, -31 ps on
-                                                                    tree stage T1 in the netlist timed without
-                                                                    buffer trees
-make mutants  The 30 rows of dv/acl/mutants/mutants.csv             30 killed, none waived
-============  ====================================================  ==============================================
+=================  ====================================================  ==============================================
+Check              Scope                                                 Result
+=================  ====================================================  ==============================================
+make lint          Verilator -Wall and slang on aks_acl at 512 entries   Clean, with the common reset waiver only
+make test          Unit testbenches of the hit counters and the          119 runs passed, 0 failed
+                   resolver, and the top-level tests in both
+                   simulators (dv/acl/dv.mk), then all_match and
+                   random_rules on the RTL of the macro build with the   Both passed
+                   macro models and the clock-gate cell model
+make elab          Latches, loops, undriven and multiply driven nets     Passed in the macro build, with the
+                   of aks_acl                                            clock-gate cell and the RAM macros as black
+                                                                         boxes
+make coverage      Verilator line and branch coverage of four runs,      97.4% of lines, 95.0% of branches, and 22 of
+                   and the 22 cover points of dv/acl/cover               22 cover points hit
+make formal        Proofs of dv/acl/formal (counters, resolver, clock    6 proofs passed, every cover reached, and 7
+                   gate, bubble order, flow, status order) and their     assertion runs passed
+                   assertion runs in the simulator
+make mutants       The 30 rows of dv/acl/mutants/mutants.csv             30 killed, none waived
+make synth         aks_acl at 512 entries, slow corner, 3.125 ns         +196 ps by the layout estimate, -44.6 ps on
+                                                                         tree stage T1 in the netlist timed without
+                                                                         buffer trees
+make pnr           Layout of aks_acl at 512 entries, both corners,       Setup +821.6 / +1816.0 ps and hold +54.8 /
+                   3.125 ns                                              +19.5 ps at WC / BC, 0 unrouted nets, 0 DRC
+                                                                         violations
+make pnr           Equivalence of the routed netlist with the RTL, the   Equivalent
+                   clock gates modelled on both sides
+make pnr           all_match on the synthesized netlist, and a reset     Both passed
+                   from X with every valid, ready and irq_o known
+=================  ====================================================  ==============================================
 
-Line and branch coverage, formal proofs, layout, the equivalence check of
-a netlist and gate-level runs have not been run on the ACL. They are listed
-in the block's known-issues list.
+Not run for the release: the order and status proofs at 64 entries or more
+(they run at 8, with narrowed data), the AXI4-Lite path from a COMMAND write
+to the command engine in a proof, top-level tests in Verilator at sizes other
+than 64, 512 and 1,024, the packet-counter carries in a top-level test, and
+any check of the RAM macro models against the platform's macros, which have
+no model. Each is listed with its reason in the block's known-issues list.
+The block has no scan (section 5).
