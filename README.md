@@ -37,9 +37,9 @@ The test command is:
 make ci
 ```
 
-It took 21 minutes for both blocks on an 8-core machine in its last timed run
-(`make ci` through .ci/run, from a clean clone, 244 tests); it has not been
-timed on fewer cores. It runs these targets, each of which fails the run when a check of
+It took 21 and 23 minutes for both blocks on an 8-core machine in its last two
+timed runs (`make ci` through .ci/run, from a clean clone, 244 tests); it has
+not been timed on fewer cores. It runs these targets, each of which fails the run when a check of
 any block fails or cannot run. Each target runs the target of the same name of every
 block (`make lint-lpm`, `make test-lpm` and so on run one block alone).
 
