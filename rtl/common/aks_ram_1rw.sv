@@ -6,9 +6,10 @@
 `include "aks_assert.svh"
 
 module aks_ram_1rw #(
-    parameter  int unsigned WIDTH  = 8,
-    parameter  int unsigned DEPTH  = 16,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH           = 8,
+    parameter  int unsigned DEPTH           = 16,
+    parameter  int unsigned MACRO_DEPTH_MIN = 0,
+    localparam int unsigned ADDR_W          = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -95,20 +96,26 @@ module aks_ram_1rw #(
     return (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
   endfunction
 
-  // Least area, then fewest macros
+  // Least area, then fewest macros, among macros at least MACRO_DEPTH_MIN
+  // rows deep. A deep table of many shallow macros is hard to place.
   function automatic int unsigned cheapest_kind();
     int unsigned best;
     int unsigned count;
     int unsigned best_count;
     longint unsigned area;
     longint unsigned best_area;
-    best       = 0;
-    best_count = column_count(0) * bank_count(0);
-    best_area  = longint'(best_count) * macro_area(0);
-    for (int unsigned kind = 1; kind < KIND_COUNT; kind++) begin
+    logic deep_enough;
+    logic cheaper;
+    best       = KIND_COUNT;
+    best_count = 0;
+    best_area  = 0;
+    for (int unsigned kind = 0; kind < KIND_COUNT; kind++) begin
       count = column_count(kind) * bank_count(kind);
-      area  = longint'(count) * macro_area(kind);
-      if (area < best_area || (area == best_area && count < best_count)) begin
+      area = longint'(count) * macro_area(kind);
+      deep_enough = (macro_depth(kind) >= MACRO_DEPTH_MIN);
+      cheaper = (best == KIND_COUNT) || (area < best_area) ||
+          (area == best_area && count < best_count);
+      if (deep_enough && cheaper) begin
         best       = kind;
         best_count = count;
         best_area  = area;
@@ -307,6 +314,7 @@ module aks_ram_1rw #(
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+  `AKS_ASSERT_STATIC(macro_found_a, !USE_MACRO || cheapest_kind() < KIND_COUNT)
   `AKS_ASSERT(addr_in_range_a, req_i |-> (int'(addr_i) < DEPTH))
   `AKS_ASSERT_KNOWN(req_known_a, req_i)
 
