@@ -67,7 +67,7 @@ $(SYN_BUILD)/macro_stubs.v: | syn-platform
 # ----------------------------------------------------------------------------
 # The stubs are named as black boxes one by one, because a lint option that
 # boxes every port-only module would also pass a unit whose body is missing
-elab-%: $(SYN_BUILD)/macro_stubs.v
+$(addprefix elab-,$(BUILDS)): elab-%: $(SYN_BUILD)/macro_stubs.v
 	gatesyn lint --top $(build_top_$*) --rules chip --no-latches \
 	  --ours $(SYN_BUILD)/macro_stubs.v $(addprefix --blackbox ,$(SYN_MACROS) $(SYN_CELLS)) \
 	  $(addprefix -D ,$(SYN_DEFINES)) -f $(build_files_$*)
