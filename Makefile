@@ -48,10 +48,12 @@ mutants: $(addprefix mutants-,$(BLOCKS))
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped build
 # ----------------------------------------------------------------------------
-# Waivers of rtl/common apply to every block, and each block adds its own
+# Waivers of rtl/common apply to every block, and each block adds its own.
+# The rule names every build, because a build that has its block's name
+# (ecmp) is a phony target, which make never matches to a plain pattern rule.
 LINT_WAIVERS := rtl/common/lint/waivers.vlt
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module $(build_top_$*) $(LINT_WAIVERS) \
 	  $(lint_waivers_$(build_block_$*)) -f $(build_files_$*)
 	slang --quiet --top $(build_top_$*) -f $(build_files_$*)
