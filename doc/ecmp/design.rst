@@ -452,11 +452,12 @@ register, and a status is its sequence number (16), opcode (4), code (3),
 index (16) and payload (64). RAM contents are not reset, because the sweep
 clears every word before a request or command can reach it.
 
-The RAM wrappers pick the macro of least area unless told otherwise. At the
-shipped depths that rule would tile the bucket RAM from 128 fakeram7_64x25
-and the descriptor RAM from 16 fakeram7_64x28, so the group and bucket
-stages select the macro kinds named in the table through the wrapper, which
-keeps the block at nine macros for layout.
+The RAM wrappers pick the macro of least area among those at least
+MACRO_DEPTH_MIN rows deep. Without a least depth that rule would tile the
+bucket RAM from 128 fakeram7_64x25 and the descriptor RAM from 16
+fakeram7_64x28, so the group and bucket stages set it to 256 and 2,048 rows
+(GROUP_MACRO_DEPTH and BUCKET_MACRO_DEPTH in aks_ecmp_pkg), which gives the
+macros of the table and keeps the block at nine macros for layout.
 
 6 Timing
 ========
