@@ -862,7 +862,10 @@ cycle sweep_length on. During the sweep:
 
 * s_req_tready_o is low, including in cycle 0, so a request offered in the
   first cycle after reset is not taken until the sweep has ended. With
-  CTRL.ENABLE set, s_req_tready_o is high in cycle sweep_length.
+  CTRL.ENABLE set and no command waiting, s_req_tready_o is high in cycle
+  sweep_length. A command that has waited UPDATE_WAIT cycles or more by
+  then is forced in that cycle (section 4.4), so the first request is taken
+  after it.
 * The control port does not wait for the sweep. s_axil_awready_o,
   s_axil_wready_o and s_axil_arready_o rise within two cycles after cycle 0,
   so STATUS can be polled and CTRL written. An access presented earlier, for
