@@ -19,11 +19,12 @@ JOBS   ?= $(shell nproc)
 # build names its block, top, file list and constraints:
 # build_block_<build>, build_top_<build>, build_files_<build> and
 # build_sdc_<build>. Build names are unique across blocks.
-BLOCKS := lpm acl
+BLOCKS := lpm acl ecmp
 
-# Blocks whose coverage and proofs have joined CI
+# Blocks whose coverage, proofs and mutants have joined CI
 COVERAGE_BLOCKS := lpm acl
 FORMAL_BLOCKS   := lpm acl
+MUTANT_BLOCKS   := lpm acl
 BUILDS :=
 
 # Builds whose layout, equivalence checks and gate-level runs are set up
@@ -43,7 +44,7 @@ lint: $(addprefix lint-,$(BLOCKS))
 elab: $(addprefix elab-,$(BLOCKS))
 coverage: $(addprefix coverage-,$(COVERAGE_BLOCKS))
 formal: $(addprefix formal-,$(FORMAL_BLOCKS))
-mutants: $(addprefix mutants-,$(BLOCKS))
+mutants: $(addprefix mutants-,$(MUTANT_BLOCKS))
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped build
