@@ -59,8 +59,19 @@ Control and status   aks_acl_ctrl, aks_acl_regs        AXI4-Lite slave, staging 
 ===================  ================================  =============================================
 
 The shared primitives come from rtl/common: aks_fifo, aks_ram_1rw,
-aks_ram_1r1w, aks_reset_sync, aks_clock_gate and the assertion macros. Types,
-widths, the register map and the derived pipeline sizes come from
+aks_ram_1r1w, aks_reset_sync, aks_clock_gate and the assertion macros. Four
+more hold whole parts of the units above, and other blocks use them too:
+
+* aks_bubble_intake holds the intake's key handshake, result credits and
+  choice of key or bubble.
+* aks_cmd_queue holds the command engine's FIFO with ages, forcing, status
+  credit and in-flight queue, while validation stays in aks_acl_update.
+* aks_status_fifo holds the status FIFO and its free count.
+* aks_axil_slave holds the five AXI4-Lite channels of the control port and
+  gives aks_acl_ctrl one write strobe and aks_acl_regs one read strobe per
+  access.
+
+Types, widths, the register map and the derived pipeline sizes come from
 aks_acl_pkg.
 
 1.2 Links between units
@@ -368,9 +379,9 @@ Counters                   512 x 128            aks_ram_1r1w, eight            S
                                                 fakeregfile_128x64
 Range checkers             16 x 34              Flops                          Yes
 Default action             32                   Flops                          Yes
-Command FIFO               4 commands           Flops (aks_fifo)               Pointers
-Status FIFO                16 statuses          Flops (aks_fifo)               Pointers
-In-flight queue            16 entries           Flops (aks_fifo)               Pointers
+Command FIFO               4 commands           Flops (aks_cmd_queue)          Pointers
+Status FIFO                16 statuses          Flops (aks_status_fifo)        Pointers
+In-flight queue            16 entries           Flops (aks_cmd_queue)          Pointers
 Result FIFO                10 x 64              Flops (aks_fifo)               Pointers
 =========================  ===================  =============================  ========
 

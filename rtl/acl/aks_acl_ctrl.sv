@@ -69,76 +69,53 @@ module aks_acl_ctrl
   localparam int unsigned RANGE_HIGH_LSB = 16;
 
   localparam logic [3:0] WSTRB_FULL = 4'hF;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // ==========================================================================
-  // Write channel
+  // AXI4-Lite slave
   // ==========================================================================
-  logic                  aw_ready_q;
-  logic                  aw_held_q;
-  logic                  aw_held_d;
-  logic [REG_ADDR_W-1:0] aw_addr_q;
-  logic                  w_ready_q;
-  logic                  w_held_q;
-  logic                  w_held_d;
-  logic [    WORD_W-1:0] w_data_q;
-  logic [           3:0] w_strb_q;
-  logic                  b_valid_q;
-  logic                  b_valid_d;
-  logic [           1:0] b_resp_q;
-  logic                  aw_fire;
-  logic                  w_fire;
-  logic                  b_fire;
   logic                  write_go;
+  logic [REG_ADDR_W-1:0] write_addr;
+  logic [    WORD_W-1:0] write_data;
+  logic [           3:0] write_strb;
   logic                  write_error;
+  logic                  read_go;
+  logic [REG_ADDR_W-1:0] read_addr;
+  logic [    WORD_W-1:0] read_data;
+  logic                  read_error;
 
-  assign aw_fire   = s_axil_awvalid_i && aw_ready_q;
-  assign w_fire    = s_axil_wvalid_i && w_ready_q;
-  assign b_fire    = b_valid_q && s_axil_bready_i;
-
-  // Address and data are taken while the previous response waits, and the
-  // write itself waits for the response register to be free
-  assign write_go  = aw_held_q && w_held_q && !b_valid_q;
-
-  assign aw_held_d = (aw_held_q && !write_go) || aw_fire;
-  assign w_held_d  = (w_held_q && !write_go) || w_fire;
-  assign b_valid_d = (b_valid_q && !b_fire) || write_go;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_ready_q <= 1'b0;
-      w_ready_q  <= 1'b0;
-      aw_held_q  <= 1'b0;
-      w_held_q   <= 1'b0;
-      b_valid_q  <= 1'b0;
-      b_resp_q   <= RESP_OKAY;
-    end else begin
-      aw_ready_q <= !aw_held_d;
-      w_ready_q  <= !w_held_d;
-      aw_held_q  <= aw_held_d;
-      w_held_q   <= w_held_d;
-      b_valid_q  <= b_valid_d;
-      if (write_go) begin
-        b_resp_q <= write_error ? RESP_SLVERR : RESP_OKAY;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_fire) begin
-      aw_addr_q <= s_axil_awaddr_i;
-    end
-    if (w_fire) begin
-      w_data_q <= s_axil_wdata_i;
-      w_strb_q <= s_axil_wstrb_i;
-    end
-  end
-
-  assign s_axil_awready_o = aw_ready_q;
-  assign s_axil_wready_o  = w_ready_q;
-  assign s_axil_bvalid_o  = b_valid_q;
-  assign s_axil_bresp_o   = b_resp_q;
+  aks_axil_slave #(
+      .ADDR_W(REG_ADDR_W),
+      .DATA_W(WORD_W)
+  ) u_axil (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .write_valid_o   (write_go),
+      .write_addr_o    (write_addr),
+      .write_data_o    (write_data),
+      .write_strb_o    (write_strb),
+      .write_error_i   (write_error),
+      .read_valid_o    (read_go),
+      .read_addr_o     (read_addr),
+      .read_data_i     (read_data),
+      .read_error_i    (read_error)
+  );
 
   // ==========================================================================
   // Write decode
@@ -157,13 +134,13 @@ module aks_acl_ctrl
   logic [MATCH_WORDS-1:0] mask_word_hit;
   logic                   wait_in_range;
 
-  assign wait_in_range = (w_data_q >= WORD_W'(UPDATE_WAIT_MIN)) &&
-                         (w_data_q <= WORD_W'(UPDATE_WAIT_MAX));
+  assign wait_in_range = (write_data >= WORD_W'(UPDATE_WAIT_MIN)) &&
+                         (write_data <= WORD_W'(UPDATE_WAIT_MAX));
 
   always_comb begin
     for (int w = 0; w < MATCH_WORDS; w++) begin
-      value_word_hit[w] = (aw_addr_q == REG_CMD_VALUE + REG_ADDR_W'(4 * w));
-      mask_word_hit[w]  = (aw_addr_q == REG_CMD_MASK + REG_ADDR_W'(4 * w));
+      value_word_hit[w] = (write_addr == REG_CMD_VALUE + REG_ADDR_W'(4 * w));
+      mask_word_hit[w]  = (write_addr == REG_CMD_MASK + REG_ADDR_W'(4 * w));
     end
   end
 
@@ -180,14 +157,14 @@ module aks_acl_ctrl
     sel_command     = 1'b0;
     sel_int_status  = 1'b0;
     sel_int_enable  = 1'b0;
-    if (w_strb_q != WSTRB_FULL) begin
+    if (write_strb != WSTRB_FULL) begin
       write_error = 1'b1;
     end else if (value_word_hit != '0) begin
       sel_value = value_word_hit;
     end else if (mask_word_hit != '0) begin
       sel_mask = mask_word_hit;
     end else begin
-      unique case (aw_addr_q)
+      unique case (write_addr)
         REG_CTRL:         sel_ctrl = 1'b1;
         REG_UPDATE_WAIT: begin
           write_error     = !wait_in_range;
@@ -231,10 +208,10 @@ module aks_acl_ctrl
         mask_q[LSB+:BITS]  <= '0;
       end else begin
         if (write_go && sel_value[w]) begin
-          value_q[LSB+:BITS] <= w_data_q[BITS-1:0];
+          value_q[LSB+:BITS] <= write_data[BITS-1:0];
         end
         if (write_go && sel_mask[w]) begin
-          mask_q[LSB+:BITS] <= w_data_q[BITS-1:0];
+          mask_q[LSB+:BITS] <= write_data[BITS-1:0];
         end
       end
     end
@@ -251,20 +228,20 @@ module aks_acl_ctrl
       seq_q         <= '0;
     end else begin
       if (write_go && sel_ctrl) begin
-        enable_q <= w_data_q[CTRL_ENABLE_BIT];
+        enable_q <= write_data[CTRL_ENABLE_BIT];
       end
       if (write_go && sel_update_wait) begin
-        update_wait_q <= w_data_q[WAIT_W-1:0];
+        update_wait_q <= write_data[WAIT_W-1:0];
       end
       if (write_go && sel_priority) begin
-        priority_q <= w_data_q[PRIORITY_W-1:0];
+        priority_q <= write_data[PRIORITY_W-1:0];
       end
       if (write_go && sel_action) begin
-        action_q <= w_data_q[ACTION_W-1:0];
+        action_q <= write_data[ACTION_W-1:0];
       end
       if (write_go && sel_range) begin
-        range_low_q  <= w_data_q[PORT_W-1:0];
-        range_high_q <= w_data_q[RANGE_HIGH_LSB+:PORT_W];
+        range_low_q  <= write_data[PORT_W-1:0];
+        range_high_q <= write_data[RANGE_HIGH_LSB+:PORT_W];
       end
       if (cmd_push_valid_o) begin
         seq_q <= seq_q + 1'b1;
@@ -285,16 +262,16 @@ module aks_acl_ctrl
 
   assign cmd_push_o = '{
           seq: seq_q,
-          opcode: w_data_q[OPCODE_W-1:0],
-          clear: w_data_q[COMMAND_CLEAR_BIT],
-          index: w_data_q[COMMAND_INDEX_LSB+:CMD_INDEX_W],
+          opcode: write_data[OPCODE_W-1:0],
+          clear: write_data[COMMAND_CLEAR_BIT],
+          index: write_data[COMMAND_INDEX_LSB+:CMD_INDEX_W],
           value: value_q,
           mask: mask_q,
           rule_priority: priority_q,
           action: action_q,
           range: '{
-              enable: w_data_q[COMMAND_RANGE_ENABLE_BIT],
-              field: range_field_e'(w_data_q[COMMAND_RANGE_FIELD_BIT]),
+              enable: write_data[COMMAND_RANGE_ENABLE_BIT],
+              field: range_field_e'(write_data[COMMAND_RANGE_FIELD_BIT]),
               low: range_low_q,
               high: range_high_q
           }
@@ -303,30 +280,25 @@ module aks_acl_ctrl
   // ==========================================================================
   // Status FIFO
   // ==========================================================================
-  logic                         status_push_ready;
   logic                         status_head_valid;
   status_t                      status_head;
   logic                         status_pop;
   logic    [STATUS_LEVEL_W-1:0] status_level;
 
-  aks_fifo #(
+  aks_status_fifo #(
       .WIDTH($bits(status_t)),
       .DEPTH(STATUS_FIFO_DEPTH)
   ) u_status_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(status_valid_i),
-      .push_ready_o(status_push_ready),
       .push_data_i (status_i),
-      .pop_valid_o (status_head_valid),
-      .pop_ready_i (status_pop),
-      .pop_data_o  (status_head),
-      .level_o     (status_level)
+      .pop_i       (status_pop),
+      .head_valid_o(status_head_valid),
+      .head_o      (status_head),
+      .level_o     (status_level),
+      .free_o      (status_free_o)
   );
-
-  // Taken from the registered level, so a push shows in the same cycle as
-  // the update unit drops the command from its in-flight count
-  assign status_free_o = STATUS_LEVEL_W'(STATUS_FIFO_DEPTH) - status_level;
 
   // ==========================================================================
   // Interrupt
@@ -342,10 +314,10 @@ module aks_acl_ctrl
     int_status_d = int_status_q;
     int_enable_d = int_enable_q;
     if (write_go && sel_int_status) begin
-      int_status_d = int_status_q & ~w_data_q[INT_COUNT-1:0];
+      int_status_d = int_status_q & ~write_data[INT_COUNT-1:0];
     end
     if (write_go && sel_int_enable) begin
-      int_enable_d = w_data_q[INT_COUNT-1:0];
+      int_enable_d = write_data[INT_COUNT-1:0];
     end
     if (status_valid_i) begin
       int_status_d[INT_CMD_STATUS] = 1'b1;
@@ -381,13 +353,10 @@ module aks_acl_ctrl
   ) u_regs (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .s_axil_araddr_i    (s_axil_araddr_i),
-      .s_axil_arvalid_i   (s_axil_arvalid_i),
-      .s_axil_arready_o   (s_axil_arready_o),
-      .s_axil_rdata_o     (s_axil_rdata_o),
-      .s_axil_rresp_o     (s_axil_rresp_o),
-      .s_axil_rvalid_o    (s_axil_rvalid_o),
-      .s_axil_rready_i    (s_axil_rready_i),
+      .read_valid_i       (read_go),
+      .read_addr_i        (read_addr),
+      .read_data_o        (read_data),
+      .read_error_o       (read_error),
       .enable_i           (enable_q),
       .update_wait_i      (update_wait_q),
       .value_i            (value_q),
@@ -427,18 +396,8 @@ module aks_acl_ctrl
   `AKS_ASSERT_STATIC(entry_count_a, ENTRY_COUNT >= ENTRY_MIN && ENTRY_COUNT <= ENTRY_MAX)
   `AKS_ASSERT_STATIC(bank_count_a, BANK_COUNT >= 1 && BANK_COUNT <= BANK_MAX)
 
-  // Host side of the write channels
-  `AKS_ASSERT_HANDSHAKE(aw_hold_a, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i)
-  `AKS_ASSERT_HANDSHAKE(w_hold_a, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i, s_axil_wstrb_i
-                        })
-
-  // Slave side of the write channels
-  `AKS_ASSERT_HANDSHAKE(b_hold_a, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
-  `AKS_ASSERT_NEVER(write_while_response_a, write_go && b_valid_q)
-  `AKS_ASSERT_NEVER(ready_while_held_a, (aw_ready_q && aw_held_q) || (w_ready_q && w_held_q))
-  `AKS_ASSERT_KNOWN(valid_known_a, {s_axil_bvalid_o, s_axil_rvalid_o, irq_o, cmd_push_valid_o})
-  `AKS_ASSERT_KNOWN(ready_known_a, {s_axil_awready_o, s_axil_wready_o, s_axil_arready_o})
-  `AKS_ASSERT_KNOWN(config_known_a, {enable_o, update_wait_o, status_free_o})
+  `AKS_ASSERT_KNOWN(outputs_known_a, {irq_o, cmd_push_valid_o, enable_o, update_wait_o,
+                                      status_free_o})
 
   // Command push and sequence numbers
   `AKS_ASSERT_NEVER(cmd_overflow_a, cmd_push_valid_o && !cmd_push_ready_i)
@@ -446,11 +405,6 @@ module aks_acl_ctrl
   `AKS_ASSERT(seq_hold_a, !cmd_push_valid_o |=> $stable(seq_q))
   `AKS_ASSERT(wait_range_a,
               32'(update_wait_q) >= UPDATE_WAIT_MIN && 32'(update_wait_q) <= UPDATE_WAIT_MAX)
-
-  // Status FIFO
-  `AKS_ASSERT_NEVER(status_overflow_a, status_valid_i && !status_push_ready)
-  `AKS_ASSERT_NEVER(status_underflow_a, status_pop && !status_head_valid)
-  `AKS_ASSERT(status_known_a, status_valid_i |-> !$isunknown(status_i))
 
   // Interrupt follows the enabled status bits
   `AKS_ASSERT(irq_level_a, irq_o == |(int_status_q & int_enable_q))

@@ -37,39 +37,35 @@ module aks_acl_intake
     output logic                                  keys_idle_o
 );
 
-  localparam int unsigned CREDITS = credit_count(ENTRY_COUNT);
-  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
-  localparam logic [CREDIT_W-1:0] CREDIT_FULL = CREDIT_W'(CREDITS);
-
   // ==========================================================================
   // Stage I: key handshake or bubble
   // ==========================================================================
-  logic                     take_key;
-  logic                     take_bubble;
-  logic      [CREDIT_W-1:0] credit_q;
-  logic      [CREDIT_W-1:0] credit_d;
-  logic                     has_credit_q;
-  key_user_t                key_user;
+  logic      keys_open;
+  logic      take_key;
+  logic      take_bubble;
+  logic      credits_full;
+  key_user_t key_user;
 
-  // The ready path uses the registered credit flag, never the key's valid
-  assign s_key_tready_o = enable_i && counters_ready_i && has_credit_q && !issue_force_i;
-  assign take_key       = s_key_tvalid_i && s_key_tready_o;
-  assign take_bubble    = issue_valid_i && !take_key;
-  assign issue_ready_o  = take_bubble;
-  assign key_user       = key_user_t'(s_key_tuser_i);
+  assign keys_open = enable_i && counters_ready_i;
 
-  // Result credits
-  assign credit_d       = credit_q - CREDIT_W'(take_key) + CREDIT_W'(credit_return_i);
+  aks_bubble_intake #(
+      .CREDITS(credit_count(ENTRY_COUNT))
+  ) u_bubble_intake (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .s_valid_i      (s_key_tvalid_i),
+      .s_ready_o      (s_key_tready_o),
+      .open_i         (keys_open),
+      .issue_valid_i  (issue_valid_i),
+      .issue_force_i  (issue_force_i),
+      .issue_ready_o  (issue_ready_o),
+      .credit_return_i(credit_return_i),
+      .take_request_o (take_key),
+      .take_bubble_o  (take_bubble),
+      .credits_full_o (credits_full)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q     <= CREDIT_FULL;
-      has_credit_q <= 1'b1;
-    end else begin
-      credit_q     <= credit_d;
-      has_credit_q <= (credit_d != '0);
-    end
-  end
+  assign key_user = key_user_t'(s_key_tuser_i);
 
   // Slot, data and command registers of stage I
   slot_t                    i_slot_q;
@@ -193,31 +189,19 @@ module aks_acl_intake
   // Events and idle
   // ==========================================================================
   assign key_taken_o = i_slot_q.valid && !i_slot_q.bubble;
-  assign keys_idle_o = (credit_q == CREDIT_FULL) && !i_slot_q.valid && !k_slot_q.valid;
+  assign keys_idle_o = credits_full && !i_slot_q.valid && !k_slot_q.valid;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
   `AKS_ASSERT_STATIC(bank_split_a, BANK_COUNT >= 1 && ENTRY_COUNT % BANK_COUNT == 0)
-  `AKS_ASSERT_STATIC(credit_count_a, CREDITS >= 1)
 
   // Key stream
   `AKS_ASSERT_HANDSHAKE(key_hold_a, s_key_tvalid_i, s_key_tready_o, {s_key_tdata_i, s_key_tuser_i})
   `AKS_ASSERT(key_known_a, take_key |-> !$isunknown({s_key_tdata_i, s_key_tuser_i}))
-  `AKS_ASSERT(ready_closed_a,
-              !enable_i || !counters_ready_i || issue_force_i || credit_q == '0 |-> !s_key_tready_o)
-
-  // Credits
-  `AKS_ASSERT(credit_range_a, credit_q <= CREDIT_FULL)
-  `AKS_ASSERT(has_credit_match_a, has_credit_q == (credit_q != '0))
-  `AKS_ASSERT_NEVER(key_without_credit_a, take_key && credit_q == '0)
-  `AKS_ASSERT_NEVER(return_when_full_a, credit_return_i && credit_q == CREDIT_FULL)
+  `AKS_ASSERT(ready_closed_a, !keys_open |-> !s_key_tready_o)
 
   // Bubbles
-  `AKS_ASSERT_NEVER(bubble_with_key_a, issue_ready_o && s_key_tvalid_i && s_key_tready_o)
-  `AKS_ASSERT(bubble_when_free_a,
-              issue_valid_i && !(s_key_tvalid_i && s_key_tready_o) |-> issue_ready_o)
-  `AKS_ASSERT(force_with_request_a, issue_force_i |-> issue_valid_i)
   `AKS_ASSERT(bubble_known_a, issue_ready_o |-> !$isunknown(issue_bubble_i))
   `AKS_ASSERT(range_index_a, range_bubble |-> int'(i_slot_q.index) < RANGE_COUNT)
 
@@ -226,8 +210,6 @@ module aks_acl_intake
   `AKS_ASSERT(range_write_onehot_a, $onehot0(range_write))
 
   // Stage K outputs
-  `AKS_ASSERT_KNOWN(ready_known_a, s_key_tready_o)
-  `AKS_ASSERT_KNOWN(issue_ready_known_a, issue_ready_o)
   `AKS_ASSERT_KNOWN(slot_valid_known_a, k_slot_o.valid)
   `AKS_ASSERT_KNOWN(key_taken_known_a, key_taken_o)
   `AKS_ASSERT_KNOWN(keys_idle_known_a, keys_idle_o)

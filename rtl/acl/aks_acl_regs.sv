@@ -1,6 +1,6 @@
 // ============================================================================
 // aks_acl_regs.sv
-// ACL register read port, status pop and counters
+// ACL register read decode, status pop and counters
 // ============================================================================
 
 `include "aks_assert.svh"
@@ -15,14 +15,11 @@ module aks_acl_regs
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
-    // AXI4-Lite read channels
-    input  logic         [    REG_ADDR_W-1:0] s_axil_araddr_i,
-    input  logic                              s_axil_arvalid_i,
-    output logic                              s_axil_arready_o,
-    output logic         [              31:0] s_axil_rdata_o,
-    output logic         [               1:0] s_axil_rresp_o,
-    output logic                              s_axil_rvalid_o,
-    input  logic                              s_axil_rready_i,
+    // Read strobe
+    input  logic                              read_valid_i,
+    input  logic         [    REG_ADDR_W-1:0] read_addr_i,
+    output logic         [              31:0] read_data_o,
+    output logic                              read_error_o,
     // Registers held on the write side
     input  logic                              enable_i,
     input  logic         [        WAIT_W-1:0] update_wait_i,
@@ -88,65 +85,15 @@ module aks_acl_regs
   localparam int unsigned CODE_SLOTS = 4;
   localparam int unsigned CODE_BLOCK_LSB = WORD_LSB + $clog2(CODE_SLOTS);
 
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-
   // ==========================================================================
-  // Read channel
+  // Read strobe
   // ==========================================================================
-  logic                  ar_ready_q;
-  logic                  ar_held_q;
-  logic                  ar_held_d;
-  logic [REG_ADDR_W-1:0] ar_addr_q;
-  logic                  r_valid_q;
-  logic                  r_valid_d;
-  logic [    WORD_W-1:0] r_data_q;
-  logic [           1:0] r_resp_q;
-  logic                  ar_fire;
-  logic                  r_fire;
-  logic                  read_go;
-  logic [    WORD_W-1:0] read_data;
-  logic                  read_hit;
-  logic                  read_pop;
+  logic [WORD_W-1:0] read_data;
+  logic              read_hit;
+  logic              read_pop;
 
-  assign ar_fire   = s_axil_arvalid_i && ar_ready_q;
-  assign r_fire    = r_valid_q && s_axil_rready_i;
-
-  // The address is taken while the previous data waits, and the read itself
-  // waits for the data register to be free
-  assign read_go   = ar_held_q && !r_valid_q;
-
-  assign ar_held_d = (ar_held_q && !read_go) || ar_fire;
-  assign r_valid_d = (r_valid_q && !r_fire) || read_go;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_ready_q <= 1'b0;
-      ar_held_q  <= 1'b0;
-      r_valid_q  <= 1'b0;
-      r_data_q   <= '0;
-      r_resp_q   <= RESP_OKAY;
-    end else begin
-      ar_ready_q <= !ar_held_d;
-      ar_held_q  <= ar_held_d;
-      r_valid_q  <= r_valid_d;
-      if (read_go) begin
-        r_data_q <= read_hit ? read_data : '0;
-        r_resp_q <= read_hit ? RESP_OKAY : RESP_SLVERR;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ar_fire) begin
-      ar_addr_q <= s_axil_araddr_i;
-    end
-  end
-
-  assign s_axil_arready_o = ar_ready_q;
-  assign s_axil_rvalid_o  = r_valid_q;
-  assign s_axil_rdata_o   = r_data_q;
-  assign s_axil_rresp_o   = r_resp_q;
+  assign read_data_o  = read_data;
+  assign read_error_o = !read_hit;
 
   // ==========================================================================
   // Status pop
@@ -154,7 +101,7 @@ module aks_acl_regs
   logic [CMD_INDEX_W-1:0] status_index_q;
   logic [  PAYLOAD_W-1:0] status_payload_q;
 
-  assign status_pop_o = read_go && read_pop && status_head_valid_i;
+  assign status_pop_o = read_valid_i && read_pop && status_head_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,9 +232,9 @@ module aks_acl_regs
   assign mask_words    = (STAGING_SLOTS * WORD_W)'(mask_i);
   assign payload_words = status_payload_q;
 
-  assign staging_word  = ar_addr_q[WORD_LSB+:$clog2(STAGING_SLOTS)];
-  assign payload_word  = ar_addr_q[WORD_LSB+:$clog2(PAYLOAD_WORDS)];
-  assign code_word     = ar_addr_q[WORD_LSB+:$clog2(CODE_SLOTS)];
+  assign staging_word  = read_addr_i[WORD_LSB+:$clog2(STAGING_SLOTS)];
+  assign payload_word  = read_addr_i[WORD_LSB+:$clog2(PAYLOAD_WORDS)];
+  assign code_word     = read_addr_i[WORD_LSB+:$clog2(CODE_SLOTS)];
 
   always_comb begin
     build_word                                   = '0;
@@ -324,25 +271,25 @@ module aks_acl_regs
     read_data = '0;
     read_hit  = 1'b1;
     read_pop  = 1'b0;
-    if (ar_addr_q[WORD_LSB-1:0] != '0) begin
+    if (read_addr_i[WORD_LSB-1:0] != '0) begin
       read_hit = 1'b0;
-    end else if (ar_addr_q[REG_ADDR_W-1:STAGING_BLOCK_LSB]
+    end else if (read_addr_i[REG_ADDR_W-1:STAGING_BLOCK_LSB]
                  == REG_CMD_VALUE[REG_ADDR_W-1:STAGING_BLOCK_LSB]) begin
       read_hit  = (32'(staging_word) < MATCH_WORDS);
       read_data = value_words[staging_word];
-    end else if (ar_addr_q[REG_ADDR_W-1:STAGING_BLOCK_LSB]
+    end else if (read_addr_i[REG_ADDR_W-1:STAGING_BLOCK_LSB]
                  == REG_CMD_MASK[REG_ADDR_W-1:STAGING_BLOCK_LSB]) begin
       read_hit  = (32'(staging_word) < MATCH_WORDS);
       read_data = mask_words[staging_word];
-    end else if (ar_addr_q[REG_ADDR_W-1:PAYLOAD_BLOCK_LSB]
+    end else if (read_addr_i[REG_ADDR_W-1:PAYLOAD_BLOCK_LSB]
                  == REG_STATUS_PAYLOAD[REG_ADDR_W-1:PAYLOAD_BLOCK_LSB]) begin
       read_data = payload_words[payload_word];
-    end else if (ar_addr_q[REG_ADDR_W-1:CODE_BLOCK_LSB]
+    end else if (read_addr_i[REG_ADDR_W-1:CODE_BLOCK_LSB]
                  == REG_STATUS_CODES[REG_ADDR_W-1:CODE_BLOCK_LSB]) begin
       read_hit  = (32'(code_word) < STATUS_CODE_COUNT);
       read_data = code_count_q[code_word];
     end else begin
-      unique case (ar_addr_q)
+      unique case (read_addr_i)
         REG_ID:           read_data = ID_VALUE;
         REG_BUILD:        read_data = build_word;
         REG_SIZE:         read_data = size_word;
@@ -383,15 +330,7 @@ module aks_acl_regs
   `AKS_ASSERT_STATIC(codes_fit_a, STATUS_CODE_COUNT <= CODE_SLOTS)
   `AKS_ASSERT_STATIC(size_fits_a, ENTRY_COUNT < 2 ** SIZE_ENTRY_W && BANK_COUNT < 2 ** SIZE_BANK_W)
 
-  // Read channels
-  `AKS_ASSERT_HANDSHAKE(ar_hold_a, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i)
-  `AKS_ASSERT_HANDSHAKE(r_hold_a, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o
-                        })
-  `AKS_ASSERT_NEVER(read_while_data_a, read_go && r_valid_q)
-  `AKS_ASSERT_NEVER(ar_ready_while_held_a, ar_ready_q && ar_held_q)
-  `AKS_ASSERT(error_data_zero_a,
-              s_axil_rvalid_o && s_axil_rresp_o != RESP_OKAY |-> s_axil_rdata_o == '0)
-  `AKS_ASSERT_KNOWN(read_outputs_known_a, {s_axil_arready_o, s_axil_rvalid_o, status_pop_o})
+  `AKS_ASSERT_KNOWN(status_pop_known_a, status_pop_o)
 
   // The engine reports idle only with its command FIFO empty
   `AKS_ASSERT(idle_fifo_empty_a, update_idle_i |-> cmd_level_i == '0)

@@ -14,19 +14,20 @@ bind aks_acl_intake aks_cov_acl_intake u_cov_intake (
     .k_slot_i     (k_slot_q)
 );
 
-bind aks_acl_update aks_cov_acl_update u_cov_update (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .cmd_valid_i     (cmd_valid),
-    .counters_ready_i(counters_ready_i),
-    .status_credit_i (status_credit)
+// The command engine holds the block's only command queue
+bind aks_cmd_queue aks_cov_acl_update u_cov_update (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cmd_valid_i    (cmd_valid),
+    .hold_i         (hold_i),
+    .status_credit_i(status_credit)
 );
 
 bind aks_acl_ctrl aks_cov_acl_ctrl u_cov_ctrl (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .cmd_refused_i      (cmd_refused),
-    .status_push_ready_i(status_push_ready)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cmd_refused_i(cmd_refused),
+    .status_free_i(status_free_o)
 );
 
 bind aks_acl_count aks_cov_acl_count #(

@@ -29,9 +29,9 @@ acl_gate: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-order: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_acl_pkg.sv aks_fifo.sv aks_ram_1rw.sv aks_clock_gate.sv aks_acl_intake.sv aks_acl_bank.sv aks_acl_match.sv aks_acl_tree_stage.sv aks_acl_resolve.sv aks_acl_result.sv aks_fv_acl_order.sv --top aks_fv_acl_order -G ENTRY_COUNT=8 -G BANK_COUNT=2
+order: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_acl_pkg.sv aks_fifo.sv aks_bubble_intake.sv aks_ram_1rw.sv aks_clock_gate.sv aks_acl_intake.sv aks_acl_bank.sv aks_acl_match.sv aks_acl_tree_stage.sv aks_acl_resolve.sv aks_acl_result.sv aks_fv_acl_order.sv --top aks_fv_acl_order -G ENTRY_COUNT=8 -G BANK_COUNT=2
 order: prep -top aks_fv_acl_order
-status: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_acl_pkg.sv aks_fifo.sv aks_ram_1r1w.sv aks_ram_1rw.sv aks_clock_gate.sv aks_acl_intake.sv aks_acl_bank.sv aks_acl_match.sv aks_acl_tree_stage.sv aks_acl_resolve.sv aks_acl_result.sv aks_acl_count.sv aks_acl_update.sv aks_fv_acl_status.sv --top aks_fv_acl_status -G ENTRY_COUNT=8 -G BANK_COUNT=2
+status: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_acl_pkg.sv aks_fifo.sv aks_bubble_intake.sv aks_cmd_queue.sv aks_status_fifo.sv aks_ram_1r1w.sv aks_ram_1rw.sv aks_clock_gate.sv aks_acl_intake.sv aks_acl_bank.sv aks_acl_match.sv aks_acl_tree_stage.sv aks_acl_resolve.sv aks_acl_result.sv aks_acl_count.sv aks_acl_update.sv aks_fv_acl_status.sv --top aks_fv_acl_status -G ENTRY_COUNT=8 -G BANK_COUNT=2
 status: prep -top aks_fv_acl_status
 ~gate: flatten
 ~gate: select -assert-count 16 t:$dlatch
@@ -53,6 +53,9 @@ gate: select -assert-count 1 t:$dlatch
 ${AKS_ROOT}/rtl/common/aks_assert.svh
 ${AKS_ROOT}/rtl/acl/aks_acl_pkg.sv
 ${AKS_ROOT}/rtl/common/aks_fifo.sv
+${AKS_ROOT}/rtl/common/aks_bubble_intake.sv
+${AKS_ROOT}/rtl/common/aks_cmd_queue.sv
+${AKS_ROOT}/rtl/common/aks_status_fifo.sv
 ${AKS_ROOT}/rtl/common/aks_ram_1r1w.sv
 ${AKS_ROOT}/rtl/common/aks_ram_1rw.sv
 ${AKS_ROOT}/rtl/common/aks_clock_gate.sv

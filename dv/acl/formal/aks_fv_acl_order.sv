@@ -529,9 +529,9 @@ module aks_fv_acl_order
 
     default_holds = u_result.default_action_q == ACTION_W'(default_hist_q[DEFAULT_DELAY-1]);
 
-    credits_hold = 32'(u_intake.credit_q) ==
+    credits_hold = 32'(u_intake.u_bubble_intake.credit_q) ==
         CREDITS - 32'(outstanding) - 32'(u_result.credit_return_q) &&
-        u_intake.has_credit_q == (u_intake.credit_q != '0);
+        u_intake.u_bubble_intake.has_credit_q == (u_intake.u_bubble_intake.credit_q != '0);
 
     fifo_holds = key_serial_q == due_serial_q + in_line &&
         32'(u_result.u_result_fifo.level_q) == 32'(waiting) &&

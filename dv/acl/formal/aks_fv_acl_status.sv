@@ -190,23 +190,23 @@ module aks_fv_acl_status
   status_t                      status_head;
   logic    [STATUS_LEVEL_W-1:0] status_level;
 
-  aks_fifo #(
+  aks_status_fifo #(
       .WIDTH($bits(status_t)),
       .DEPTH(STATUS_FIFO_DEPTH)
   ) u_status_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(status_push),
-      .push_ready_o(status_push_ready),
       .push_data_i (status),
-      .pop_valid_o (status_valid_o),
-      .pop_ready_i (status_ready_i),
-      .pop_data_o  (status_head),
-      .level_o     (status_level)
+      .pop_i       (status_pop),
+      .head_valid_o(status_valid_o),
+      .head_o      (status_head),
+      .level_o     (status_level),
+      .free_o      (status_free)
   );
 
-  assign status_free = STATUS_LEVEL_W'(STATUS_FIFO_DEPTH) - status_level;
-  assign status_pop  = status_valid_o && status_ready_i;
+  assign status_push_ready = (status_free != '0);
+  assign status_pop = status_valid_o && status_ready_i;
 
   // --------------------------------------------------------------------------
   // Reference status of the watched command
@@ -359,20 +359,21 @@ module aks_fv_acl_status
     serial_t  serial;
 
     counts_hold = 32'(queued) <= CMD_FIFO_DEPTH && 32'(in_flight) + 32'(in_status) <= STATUS_FIFO_DEPTH &&
-        32'(u_update.u_cmd_fifo.level_q) == 32'(queued) &&
-        32'(u_update.u_track_fifo.level_q) == 32'(in_flight) &&
+        32'(u_update.u_queue.u_cmd_fifo.level_q) == 32'(queued) &&
+        32'(u_update.u_queue.u_track_fifo.level_q) == 32'(in_flight) &&
         32'(status_level) == 32'(in_status) && in_flight == in_line &&
-        u_update.u_cmd_fifo.rd_ptr_q == issue_serial_q[1:0] &&
-        u_update.u_cmd_fifo.wr_ptr_q == push_serial_q[1:0] &&
-        u_update.u_track_fifo.rd_ptr_q == done_serial_q[3:0] &&
-        u_update.u_track_fifo.wr_ptr_q == issue_serial_q[3:0] &&
-        u_status_fifo.rd_ptr_q == pop_serial_q[3:0] && u_status_fifo.wr_ptr_q == done_serial_q[3:0] &&
+        u_update.u_queue.u_cmd_fifo.rd_ptr_q == issue_serial_q[1:0] &&
+        u_update.u_queue.u_cmd_fifo.wr_ptr_q == push_serial_q[1:0] &&
+        u_update.u_queue.u_track_fifo.rd_ptr_q == done_serial_q[3:0] &&
+        u_update.u_queue.u_track_fifo.wr_ptr_q == issue_serial_q[3:0] &&
+        u_status_fifo.u_fifo.rd_ptr_q == pop_serial_q[3:0] &&
+        u_status_fifo.u_fifo.wr_ptr_q == done_serial_q[3:0] &&
         watch_seen_q == (serial_t'(watch_i - pop_serial_q) < serial_t'(push_serial_q - pop_serial_q));
 
     commands_hold = 1'b1;
     for (int unsigned ahead = 0; ahead < CMD_FIFO_DEPTH; ahead++) begin
       serial  = issue_serial_q + serial_t'(ahead);
-      command = u_update.u_cmd_fifo.storage_q[serial[1:0]];
+      command = u_update.u_queue.u_cmd_fifo.storage_q[serial[1:0]];
       if (serial_t'(ahead) < queued) begin
         commands_hold &= command.seq == SEQ_W'(serial) &&
             watched_fields(serial, command.opcode, command.index);
@@ -382,7 +383,7 @@ module aks_fv_acl_status
     tracks_hold = 1'b1;
     for (int unsigned ahead = 0; ahead < STATUS_FIFO_DEPTH; ahead++) begin
       serial = done_serial_q + serial_t'(ahead);
-      track  = u_update.u_track_fifo.storage_q[serial[3:0]];
+      track  = u_update.u_queue.u_track_fifo.storage_q[serial[3:0]];
       if (serial_t'(ahead) < in_flight) begin
         tracks_hold &= track.seq == SEQ_W'(serial) &&
             watched_fields(serial, track.opcode, track.index) &&
@@ -393,7 +394,7 @@ module aks_fv_acl_status
     statuses_hold = 1'b1;
     for (int unsigned ahead = 0; ahead < STATUS_FIFO_DEPTH; ahead++) begin
       serial = pop_serial_q + serial_t'(ahead);
-      entry  = u_status_fifo.storage_q[serial[3:0]];
+      entry  = u_status_fifo.u_fifo.storage_q[serial[3:0]];
       if (serial_t'(ahead) < in_status) begin
         statuses_hold &= entry.seq == SEQ_W'(serial) &&
             watched_fields(serial, entry.opcode, entry.index) &&
@@ -402,7 +403,7 @@ module aks_fv_acl_status
     end
 
     // The head has waited at least as long as it has been offered
-    wait_holds = queued == '0 || u_update.age_q[0] >= offer_wait_q;
+    wait_holds = queued == '0 || u_update.u_queue.age_q[0] >= offer_wait_q;
   end
 
   // --------------------------------------------------------------------------

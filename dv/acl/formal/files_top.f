@@ -1,6 +1,9 @@
 +incdir+${AKS_ROOT}/rtl/common
 ${AKS_ROOT}/rtl/acl/aks_acl_pkg.sv
 ${AKS_ROOT}/rtl/common/aks_fifo.sv
+${AKS_ROOT}/rtl/common/aks_bubble_intake.sv
+${AKS_ROOT}/rtl/common/aks_cmd_queue.sv
+${AKS_ROOT}/rtl/common/aks_status_fifo.sv
 ${AKS_ROOT}/rtl/common/aks_ram_1r1w.sv
 ${AKS_ROOT}/rtl/common/aks_ram_1rw.sv
 ${AKS_ROOT}/rtl/common/aks_clock_gate.sv
