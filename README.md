@@ -19,7 +19,7 @@ The table below lists the blocks.
 | `rtl/common/`     | Primitives of every block: FIFO, register slice, round-robin arbiter, find-first, RAM wrappers, reset synchronizer, clock-gate wrapper and assertion macros, and the lint waivers that apply to every block |
 | `rtl/lpm/`        | Aksu-LPM units, packages, tops, file lists (`aks_lpm_single.f`, `aks_lpm_vrf.f`) and lint waivers |
 | `rtl/acl/`        | Aksu-ACL units, package, top and file list (`aks_acl.f`) |
-| `dv/common/`      | Bus-functional models of the blocks' ports (stream source, stream sink with backpressure, AXI4-Lite host), behavioural RAM macro models, test settings, and the test and coverage summaries |
+| `dv/common/`      | Bus-functional models of the blocks' ports (stream source, stream sink with backpressure, AXI4-Lite host), behavioural RAM macro models, test settings, the test and coverage summaries, and the mutant draw and run scripts (dv/common/mutants.rst) |
 | `dv/lpm/`         | Aksu-LPM testbench, tests, unit testbenches, cover points, proofs, gate-level runs, Murphi models, mutants, coverage waivers and known issues |
 | `dv/acl/`         | Aksu-ACL testbench, tests, unit testbenches of the hit counters and the priority resolver, cover points, proofs, gate-level runs, mutants, coverage waivers and known issues |
 | `dv/tests/cases/` | Test inputs written for the blocks |
@@ -50,7 +50,7 @@ block (`make lint-lpm`, `make test-lpm` and so on run one block alone).
 | `make elab`     | The synthesis tool's check for latches, combinational loops and undriven or multiply driven nets |
 | `make coverage` | Line and branch coverage in Verilator over a set of tests, against 90%, with the test plan's cover points; exclusions and their reasons are in each block's waivers (dv/lpm/coverage_waivers, dv/acl/coverage_waivers) |
 | `make formal`   | SymbiYosys proofs at small sizes and the same properties as assertions in the simulator. For Aksu-LPM these cover the FIFO, register slice, ID pool, arbiter, quarantine order and retirement, group ownership and counts, range exclusivity, completion order and read-ID lifetime (dv/lpm/formal/README.rst). For Aksu-ACL they cover the hit counters against a plain counter array, the priority resolver against a linear search, the clock-gate model, and the bubble order, result flow and status order of the units wired together (dv/acl/formal/README.rst) |
-| `make mutants`  | Each block's 30 mutants, each on a copy of the RTL against its test, by dv/common/mutants.sh (dv/lpm/mutants/ and dv/acl/mutants/, each with its table and README) |
+| `make mutants`  | Each block's 30 mutants, each on a copy of the RTL against its test, by dv/common/mutants.sh (dv/lpm/mutants/ and dv/acl/mutants/, each with its table, draw settings and README). The tables are drawn by dv/common/mutants_draw.py, and both scripts are described in dv/common/mutants.rst |
 
 A failing test that is on its block's known-issues list
 ([dv/lpm/known_issues.txt](dv/lpm/known_issues.txt),
