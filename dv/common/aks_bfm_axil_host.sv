@@ -57,6 +57,7 @@ module aks_bfm_axil_host #(
   // --------------------------------------------------------------------------
   // Settings and state
   // --------------------------------------------------------------------------
+  int unsigned response_delay_min = 0;
   int unsigned response_delay_max = 3;
   int unsigned access_timeout = 10_000;
   bit          errors_forwarded = 0;
@@ -69,6 +70,14 @@ module aks_bfm_axil_host #(
   int unsigned ready_delay_max = 12;
   int unsigned writes_in_flight_max = 2;
   int unsigned reads_in_flight_max = 2;
+
+  // Pipelined transfers with the fixed timing, off by default. The next AW
+  // and W go out as soon as the previous ones are taken, ahead of the
+  // previous B, and reads run beside them, up to the in-flight limits above.
+  // BREADY and RREADY rise response_delay_min to response_delay_max cycles
+  // after the handshakes they wait for. Change overlap only while both
+  // channels are idle.
+  bit          overlap = 0;
 
   // A request of the channel is waiting or in progress
   bit          write_busy = 0;
@@ -120,30 +129,51 @@ module aks_bfm_axil_host #(
   // --------------------------------------------------------------------------
   // Accesses
   // --------------------------------------------------------------------------
-  // Accesses of one channel are served in call order, one at a time. An
-  // access abandoned by a reset or the time-out returns response 2'bxx, which
-  // a two-state simulator reads as OKAY, so it is also counted.
-  task automatic write(input logic [ADDR_W-1:0] address, input logic [31:0] data,
-                       output logic [1:0] resp, input logic [3:0] strobe = 4'hF);
-    int unsigned ticket;
+  // Accesses of one channel are served in call order, and their responses
+  // are matched to them in that order. A posted access returns a ticket at
+  // once, and its response is collected with the ticket later, so that one
+  // caller can keep several accesses open. An access abandoned by a reset or
+  // the time-out returns response 2'bxx, which a two-state simulator reads
+  // as OKAY, so it is also counted.
+  task automatic write_post(input logic [ADDR_W-1:0] address, input logic [31:0] data,
+                            output int unsigned ticket, input logic [3:0] strobe = 4'hF);
     ticket = write_tickets++;
     write_requests.push_back('{address, data, strobe});
     ->write_requested;
+  endtask
+
+  task automatic write_collect(input int unsigned ticket, output logic [1:0] resp);
     while (!write_answers.exists(ticket)) @(write_answered);
     resp = write_answers[ticket].resp;
     write_answers.delete(ticket);
   endtask
 
-  task automatic read(input logic [ADDR_W-1:0] address, output logic [31:0] data,
-                      output logic [1:0] resp);
-    int unsigned ticket;
+  task automatic read_post(input logic [ADDR_W-1:0] address, output int unsigned ticket);
     ticket = read_tickets++;
     read_requests.push_back('{address, 32'h0, 4'h0});
     ->read_requested;
+  endtask
+
+  task automatic read_collect(input int unsigned ticket, output logic [31:0] data,
+                              output logic [1:0] resp);
     while (!read_answers.exists(ticket)) @(read_answered);
     data = read_answers[ticket].data;
     resp = read_answers[ticket].resp;
     read_answers.delete(ticket);
+  endtask
+
+  task automatic write(input logic [ADDR_W-1:0] address, input logic [31:0] data,
+                       output logic [1:0] resp, input logic [3:0] strobe = 4'hF);
+    int unsigned ticket;
+    write_post(address, data, ticket, strobe);
+    write_collect(ticket, resp);
+  endtask
+
+  task automatic read(input logic [ADDR_W-1:0] address, output logic [31:0] data,
+                      output logic [1:0] resp);
+    int unsigned ticket;
+    read_post(address, ticket);
+    read_collect(ticket, data, resp);
   endtask
 
   task automatic write_ok(input logic [ADDR_W-1:0] address, input logic [31:0] data);
@@ -177,8 +207,8 @@ module aks_bfm_axil_host #(
     int unsigned delay;
     bit          completed;
     forever begin
-      while (write_requests.size() == 0 || random_timing) begin
-        if (random_timing) start_engines();
+      while (write_requests.size() == 0 || random_timing || overlap) begin
+        if (random_timing || overlap) start_engines();
         @(write_requested);
       end
       request = write_requests[0];
@@ -209,7 +239,7 @@ module aks_bfm_axil_host #(
         if (++waited > access_timeout) break;
       end
       if (address_done && data_done) begin
-        delay = $urandom_range(response_delay_max);
+        delay = response_delay_min + $urandom_range(response_delay_max - response_delay_min);
         repeat (delay) begin
           @(posedge clk_i);
           if (!rst_ni) break;
@@ -248,8 +278,8 @@ module aks_bfm_axil_host #(
     int unsigned delay;
     bit          completed;
     forever begin
-      while (read_requests.size() == 0 || random_timing) begin
-        if (random_timing) start_engines();
+      while (read_requests.size() == 0 || random_timing || overlap) begin
+        if (random_timing || overlap) start_engines();
         @(read_requested);
       end
       request   = read_requests[0];
@@ -272,7 +302,7 @@ module aks_bfm_axil_host #(
         if (++waited > access_timeout) break;
       end
       if (address_done) begin
-        delay = $urandom_range(response_delay_max);
+        delay = response_delay_min + $urandom_range(response_delay_max - response_delay_min);
         repeat (delay) begin
           @(posedge clk_i);
           if (!rst_ni) break;
@@ -304,17 +334,29 @@ module aks_bfm_axil_host #(
   end
 
   // --------------------------------------------------------------------------
-  // Channel engines for random timing
+  // Channel engines for random timing and overlap
   // --------------------------------------------------------------------------
   // Each engine runs the whole of its direction one edge at a time, so that
-  // every output is assigned once per edge. A write's AW and W rise apart by
-  // up to skew_max cycles in either order, and each ready rises a random
-  // delay after the handshakes it waits for. Up to writes_in_flight_max
+  // every output is assigned once per edge. Up to writes_in_flight_max
   // writes and reads_in_flight_max reads are on the bus at once, so a second
-  // AW and W can meet a held B. Requests made in reset wait until rst_ni is
-  // high, and a reset abandons every transfer on the bus.
+  // AW and W can meet a held B. With random timing a write's AW and W rise
+  // apart by up to skew_max cycles in either order, and each ready rises a
+  // random delay after the handshakes it waits for. With overlap alone they
+  // rise together. Requests made in reset wait until rst_ni is high, and a
+  // reset abandons every transfer on the bus.
   function automatic int unsigned ready_delay();
+    if (!random_timing)
+      return response_delay_min + $urandom_range(response_delay_max - response_delay_min);
     return $urandom_range(ready_delay_max, ready_delay_min);
+  endfunction
+
+  function automatic int unsigned address_skew();
+    return random_timing ? $urandom_range(skew_max) : 0;
+  endfunction
+
+  function automatic int signed write_skew();
+    if (!random_timing) return 0;
+    return int'($urandom_range(2 * skew_max)) - int'(skew_max);
   endfunction
 
   function automatic void answer_write(logic [1:0] resp, bit completed);
@@ -352,7 +394,7 @@ module aks_bfm_axil_host #(
     quiet_edges = 0;
     forever begin
       @(posedge clk_i);
-      if (!random_timing && flights.size() == 0) continue;
+      if (!random_timing && !overlap && flights.size() == 0) continue;
 
       // Reset
       if (!rst_ni) begin
@@ -395,10 +437,11 @@ module aks_bfm_axil_host #(
       end
 
       // New writes
-      while (random_timing && write_requests.size() > 0 && flights.size() < writes_in_flight_max) begin
+      while ((random_timing || overlap) && write_requests.size() > 0 &&
+             flights.size() < writes_in_flight_max) begin
         flight.request = write_requests.pop_front();
         flight.prot = 3'($urandom());
-        skew = int'($urandom_range(2 * skew_max)) - int'(skew_max);
+        skew = write_skew();
         flight.address_wait = skew > 0 ? skew : 0;
         flight.data_wait = skew < 0 ? -skew : 0;
         flight.response_wait = ready_delay();
@@ -448,7 +491,7 @@ module aks_bfm_axil_host #(
     quiet_edges = 0;
     forever begin
       @(posedge clk_i);
-      if (!random_timing && flights.size() == 0) continue;
+      if (!random_timing && !overlap && flights.size() == 0) continue;
 
       // Reset
       if (!rst_ni) begin
@@ -485,10 +528,11 @@ module aks_bfm_axil_host #(
       end
 
       // New reads
-      while (random_timing && read_requests.size() > 0 && flights.size() < reads_in_flight_max) begin
+      while ((random_timing || overlap) && read_requests.size() > 0 &&
+             flights.size() < reads_in_flight_max) begin
         flight.request = read_requests.pop_front();
         flight.prot = 3'($urandom());
-        flight.address_wait = $urandom_range(skew_max);
+        flight.address_wait = address_skew();
         flight.data_wait = 0;
         flight.response_wait = ready_delay();
         flight.address_done = 0;
@@ -522,7 +566,8 @@ module aks_bfm_axil_host #(
 
   // The engines are forked on first use rather than started as initial
   // blocks. Extra processes change Verilator's random sequences, and a
-  // testbench that never sets random_timing must run exactly as before.
+  // testbench that never sets random_timing or overlap must run exactly as
+  // before.
   bit engines_started = 0;
 
   task automatic start_engines();
