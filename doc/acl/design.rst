@@ -465,3 +465,17 @@ than 64, 512 and 1,024, the packet-counter carries in a top-level test, and
 any check of the RAM macro models against the platform's macros, which have
 no model. Each is listed with its reason in the block's known-issues list.
 The block has no scan (section 5).
+
+After the release the test axil_overlap was added. It holds two COMMAND
+writes, a staging write and a COMMAND write in either order, and reads of the
+registers being written open on the control port at once. It runs first with
+the host model's fixed timing and every B and R held 2 to 6 cycles, then under
+random timing beside the side writer and reader of axil_protocol, and checks
+every result, status and counter against the reference model. Where the
+Aksu-ACL Interface Specification, section 5.3, gives no outcome for such an
+overlap, the test follows the order of section 2.3. Writes take effect in the
+order of their B responses, so a COMMAND write carries every staging write
+taken before it, answered or not. A read of a register returns its value at
+the AR handshake or its value after one of the writes to it that were not yet
+answered then and were taken before the R handshake. The test passed at 512
+entries in both simulators and at 64 entries in the simulator.

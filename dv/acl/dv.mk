@@ -44,7 +44,8 @@ ACL_DIRECTED := \
   push_issue_race \
   control_race \
   reset_known \
-  axil_protocol
+  axil_protocol \
+  axil_overlap
 
 # Directed tests depend on ENTRY_COUNT through entry bounds, banks and the
 # clear, so they run at the smallest and the shipped size

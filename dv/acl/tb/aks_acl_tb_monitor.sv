@@ -43,6 +43,7 @@ module aks_acl_tb_monitor
     logic [31:0]           data;
     logic [3:0]            strobe;
     longint unsigned       cycle;
+    longint unsigned       number;
   } write_t;
 
   typedef struct {
@@ -50,45 +51,56 @@ module aks_acl_tb_monitor
     longint unsigned       cycle;
     int unsigned           accepted;
     longint unsigned       commands_answered;
+    longint unsigned       writes_answered;
+    bit                    shadowed;
+    logic [31:0]           shadow;
   } read_t;
 
   // --------------------------------------------------------------------------
   // Register shadow, updated by answered writes
   // --------------------------------------------------------------------------
-  logic            [31:0] staged_value       [  MATCH_WORDS];
-  logic            [31:0] staged_mask        [  MATCH_WORDS];
-  logic            [31:0] staged_priority;
-  logic            [31:0] staged_action;
-  logic            [31:0] staged_range;
-  logic            [31:0] control;
-  logic            [31:0] update_wait;
-  logic            [31:0] int_enable;
+  logic            [          31:0] staged_value            [  MATCH_WORDS];
+  logic            [          31:0] staged_mask             [  MATCH_WORDS];
+  logic            [          31:0] staged_priority;
+  logic            [          31:0] staged_action;
+  logic            [          31:0] staged_range;
+  logic            [          31:0] control;
+  logic            [          31:0] update_wait;
+  logic            [          31:0] int_enable;
 
   // --------------------------------------------------------------------------
   // Channel state
   // --------------------------------------------------------------------------
-  bit                     address_taken;
-  bit                     data_taken;
-  write_t                 write_open;
-  write_t                 writes_taken       [            $];
-  read_t                  reads_taken        [            $];
+  logic            [REG_ADDR_W-1:0] addresses_open          [            $];
+  write_t                           data_open               [            $];
+  write_t                           writes_taken            [            $];
+  write_t                           write_log               [            $];
+  read_t                            reads_taken             [            $];
+  longint unsigned                  writes_answered;
 
-  bit                     body_open;
-  bit                     body_index_read;
-  bit              [ 3:0] body_words_read;
-  logic            [15:0] body_index;
-  logic            [31:0] body_words         [PAYLOAD_WORDS];
+  bit                               body_open;
+  bit                               body_index_read;
+  bit              [           3:0] body_words_read;
+  logic            [          15:0] body_index;
+  logic            [          31:0] body_words              [PAYLOAD_WORDS];
 
-  bit                     in_reset;
-  bit                     keys_allowed;
-  int unsigned            credit_limit;
-  int                     command_room;
-  longint unsigned        commands_taken;
-  longint unsigned        commands_answered;
-  longint unsigned        write_count;
-  longint unsigned        read_count;
-  longint unsigned        level_reads;
-  longint unsigned        last_level_request;
+  bit                               in_reset;
+  bit                               keys_allowed;
+  int unsigned                      credit_limit;
+  int                               command_room;
+  longint unsigned                  commands_taken;
+  longint unsigned                  commands_answered;
+  longint unsigned                  write_count;
+  longint unsigned                  read_count;
+  longint unsigned                  level_reads;
+  longint unsigned                  last_level_request;
+
+  // Overlaps that the port went through, for the tests that need them
+  longint unsigned                  commands_behind_command;
+  longint unsigned                  commands_behind_staging;
+  longint unsigned                  staging_behind_command;
+  longint unsigned                  reads_beside_writes;
+  longint unsigned                  reads_of_open_writes;
 
   // --------------------------------------------------------------------------
   // Register map, as seen from the port
@@ -194,10 +206,12 @@ module aks_acl_tb_monitor
     control = '0;
     update_wait = 32'(UPDATE_WAIT_RESET);
     int_enable = '0;
-    address_taken = 0;
-    data_taken = 0;
+    addresses_open.delete();
+    data_open.delete();
     writes_taken.delete();
+    write_log.delete();
     reads_taken.delete();
+    writes_answered = 0;
     body_open = 0;
     keys_allowed = 0;
     command_room = 0;
@@ -249,10 +263,94 @@ module aks_acl_tb_monitor
     return command;
   endfunction
 
+  function automatic bit is_command(write_t write);
+    return write.address == REG_COMMAND && write.strobe == 4'hF;
+  endfunction
+
+  function automatic bit stages(write_t write);
+    return is_staging(write.address) && write.strobe == 4'hF;
+  endfunction
+
+  // Writes take effect in the order of their B responses, so a COMMAND
+  // write copies the staging registers with every staging write taken ahead
+  // of it applied, answered or not
+  function automatic command_record_t command_at_take(write_t write);
+    logic            [31:0] value_kept    [MATCH_WORDS];
+    logic            [31:0] mask_kept     [MATCH_WORDS];
+    logic            [31:0] priority_kept;
+    logic            [31:0] action_kept;
+    logic            [31:0] range_kept;
+    command_record_t        command;
+    value_kept = staged_value;
+    mask_kept = staged_mask;
+    priority_kept = staged_priority;
+    action_kept = staged_action;
+    range_kept = staged_range;
+    foreach (writes_taken[index]) begin
+      if (stages(writes_taken[index])) apply_write(writes_taken[index]);
+    end
+    command = command_of(write);
+    staged_value = value_kept;
+    staged_mask = mask_kept;
+    staged_priority = priority_kept;
+    staged_action = action_kept;
+    staged_range = range_kept;
+    return command;
+  endfunction
+
+  // Read-back value of a register after a write that is answered OKAY
+  function automatic bit value_after(write_t write, logic [REG_ADDR_W-1:0] address,
+                                     output logic [31:0] value);
+    logic [31:0] value_kept[MATCH_WORDS];
+    logic [31:0] mask_kept [MATCH_WORDS];
+    logic [31:0] kept      [          6];
+    bit          known;
+    value_kept = staged_value;
+    mask_kept = staged_mask;
+    kept = '{staged_priority, staged_action, staged_range, control, update_wait, int_enable};
+    apply_write(write);
+    known = shadow_value(address, value);
+    staged_value = value_kept;
+    staged_mask = mask_kept;
+    {staged_priority, staged_action, staged_range, control, update_wait, int_enable} = {
+      kept[0], kept[1], kept[2], kept[3], kept[4], kept[5]
+    };
+    return known;
+  endfunction
+
+  // A read of a register that the port alone fixes returns its value at the
+  // AR handshake or after one of the writes to it that were not yet answered
+  // then and were taken before the R handshake
+  function automatic bit read_value_ok(read_t read, logic [31:0] data);
+    logic [31:0] value;
+    if (data === read.shadow) return 1;
+    foreach (write_log[index]) begin
+      if (write_log[index].number < read.writes_answered) continue;
+      if (write_log[index].address != read.address) continue;
+      if (!write_answer_ok(write_log[index], AXI_OKAY)) continue;
+      if (value_after(write_log[index], read.address, value) && data === value) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void trim_write_log();
+    longint unsigned oldest;
+    oldest = writes_answered;
+    foreach (reads_taken[index]) begin
+      if (reads_taken[index].writes_answered < oldest) oldest = reads_taken[index].writes_answered;
+    end
+    while (write_log.size() > 0 && write_log[0].number < oldest) void'(write_log.pop_front());
+  endfunction
+
+  function automatic bit write_open_to(logic [REG_ADDR_W-1:0] address);
+    foreach (writes_taken[index]) if (writes_taken[index].address == address) return 1;
+    foreach (addresses_open[index]) if (addresses_open[index] == address) return 1;
+    return 0;
+  endfunction
+
   function automatic void read_answered(read_t read, logic [31:0] data, logic [1:0] resp,
                                         longint unsigned now);
-    logic  [31:0] expected;
-    string        name;
+    string name;
     name = $sformatf("read of 0x%03h", read.address);
     if (!is_readable(read.address)) begin
       if (resp !== AXI_SLVERR || data !== '0) begin
@@ -280,8 +378,13 @@ module aks_acl_tb_monitor
                )
                ));
     end
-    if (shadow_value(read.address, expected) && data !== expected) begin
-      tb_error($sformatf("%s returned 0x%08h, expected 0x%08h", name, data, expected));
+    if (read.shadowed && !read_value_ok(read, data)) begin
+      tb_error($sformatf(
+               "%s returned 0x%08h, expected 0x%08h or the value of a write open at its AR",
+               name,
+               data,
+               read.shadow
+               ));
     end
 
     // Statuses and levels
@@ -332,6 +435,11 @@ module aks_acl_tb_monitor
     write_count = 0;
     read_count = 0;
     level_reads = 0;
+    commands_behind_command = 0;
+    commands_behind_staging = 0;
+    staging_behind_command = 0;
+    reads_beside_writes = 0;
+    reads_of_open_writes = 0;
     reset_shadow();
   end
 
@@ -346,27 +454,27 @@ module aks_acl_tb_monitor
       automatic bit          enabled_before = keys_allowed;
       in_reset = 0;
 
-      // Write address and data
-      if (awvalid_i && awready_i) begin
-        write_open.address = awaddr_i;
-        address_taken = 1;
-      end
-      if (wvalid_i && wready_i) begin
-        write_open.data = wdata_i;
-        write_open.strobe = wstrb_i;
-        data_taken = 1;
-      end
-      if (address_taken && data_taken) begin
-        write_open.cycle = now;
-        writes_taken.push_back(write_open);
-        address_taken = 0;
-        data_taken = 0;
-        write_count++;
-        if (write_open.address == REG_COMMAND && write_open.strobe == 4'hF) begin
-          scoreboard.command_written(command_of(write_open), now);
+      // Write address and data, paired in the order they were taken
+      if (awvalid_i && awready_i) addresses_open.push_back(awaddr_i);
+      if (wvalid_i && wready_i) data_open.push_back('{'0, wdata_i, wstrb_i, 0, 0});
+      while (addresses_open.size() > 0 && data_open.size() > 0) begin
+        automatic write_t write = data_open.pop_front();
+        write.address = addresses_open.pop_front();
+        write.cycle   = now;
+        write.number  = write_count;
+        foreach (writes_taken[index]) begin
+          if (is_command(write) && is_command(writes_taken[index])) commands_behind_command++;
+          if (is_command(write) && stages(writes_taken[index])) commands_behind_staging++;
+          if (stages(write) && is_command(writes_taken[index])) staging_behind_command++;
+        end
+        if (is_command(write)) begin
+          scoreboard.command_written(command_at_take(write), now);
           commands_taken++;
         end
-        if (write_open.address == REG_CTRL && write_open.strobe == 4'hF && write_open.data[0]) begin
+        writes_taken.push_back(write);
+        write_log.push_back(write);
+        write_count++;
+        if (write.address == REG_CTRL && write.strobe == 4'hF && write.data[0]) begin
           keys_allowed = 1;
         end
       end
@@ -377,6 +485,7 @@ module aks_acl_tb_monitor
           tb_error("write response with no write taken");
         end else begin
           automatic write_t write = writes_taken.pop_front();
+          writes_answered++;
           if (!write_answer_ok(write, bresp_i)) begin
             tb_error($sformatf(
                      "write of 0x%08h to 0x%03h with strobe %b answered %b",
@@ -421,7 +530,18 @@ module aks_acl_tb_monitor
 
       // Reads
       if (arvalid_i && arready_i) begin
-        reads_taken.push_back('{araddr_i, now, scoreboard.accepted(), commands_answered});
+        automatic read_t read;
+        read.address = araddr_i;
+        read.cycle = now;
+        read.accepted = scoreboard.accepted();
+        read.commands_answered = commands_answered;
+        read.writes_answered = writes_answered;
+        read.shadowed = shadow_value(araddr_i, read.shadow);
+        if (writes_taken.size() > 0 || addresses_open.size() > 0 || data_open.size() > 0) begin
+          reads_beside_writes++;
+        end
+        if (write_open_to(araddr_i)) reads_of_open_writes++;
+        reads_taken.push_back(read);
       end
       if (rvalid_i && rready_i) begin
         if (reads_taken.size() == 0) begin
@@ -431,6 +551,7 @@ module aks_acl_tb_monitor
           read_answered(reads_taken.pop_front(), rdata_i, rresp_i, now);
         end
       end
+      trim_write_log();
     end
   end
 

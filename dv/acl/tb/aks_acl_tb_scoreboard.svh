@@ -9,6 +9,9 @@
 // handshake to the last command whose COMMAND write was taken before it.
 // Versions seen by successive keys never go backwards, so the lowest
 // version consistent with a result bounds every later key from below.
+// COMMAND writes may overlap on the port. Those not yet answered are held as
+// tentative at the end of the command list, in the order they were taken,
+// which is the order of their responses.
 class aks_acl_tb_scoreboard;
 
   typedef struct {
@@ -47,7 +50,7 @@ class aks_acl_tb_scoreboard;
   // --------------------------------------------------------------------------
   aks_acl_tb_rule_set versions[int unsigned];
   command_record_t    commands                 [                $];
-  bit                 tentative;
+  int unsigned        tentative;
   int unsigned        writes_seen;
   int unsigned        version_after_write      [                $];
   int unsigned        completed;
@@ -124,7 +127,7 @@ class aks_acl_tb_scoreboard;
   endfunction
 
   function int unsigned accepted();
-    return commands.size() - (tentative ? 1 : 0);
+    return commands.size() - tentative;
   endfunction
 
   // The rule set that the host has asked for so far
@@ -140,10 +143,6 @@ class aks_acl_tb_scoreboard;
   // Host side
   // --------------------------------------------------------------------------
   function void command_written(command_record_t command, longint unsigned now);
-    if (tentative) begin
-      tb_error("a COMMAND write was taken before the previous one was answered");
-      command_answered(AXI_SLVERR);
-    end
     command.version = commands.size() + 1;
     command.seq = SEQ_W'(command.version - 1);
     command.code = expected_code(command.opcode, command.index, entry_count);
@@ -153,24 +152,37 @@ class aks_acl_tb_scoreboard;
     command.body_seen = 0;
     command.payload = '0;
     commands.push_back(command);
-    tentative = 1;
+    tentative++;
     writes_seen++;
   endfunction
 
-  // A refused push takes no sequence number and makes no version
+  // A refused push takes no sequence number and makes no version, so the
+  // tentative commands behind it move down by one
   function void command_answered(logic [1:0] resp);
     int unsigned version;
-    if (!tentative) begin
+    if (tentative == 0) begin
       tb_error("COMMAND response with no write outstanding");
       return;
     end
-    tentative = 0;
-    version   = commands.size();
+    version = accepted() + 1;
+    tentative--;
     if (resp == AXI_OKAY) begin
       versions[version] = versions[version-1].copy();
       versions[version].apply(commands[version-1]);
     end else begin
-      void'(commands.pop_back());
+      commands.delete(version - 1);
+      for (int unsigned index = version - 1; index < commands.size(); index++) begin
+        if (commands[index].status_seen) begin
+          tb_error($sformatf(
+                   "status of %s popped before the refusal of the COMMAND write ahead of it",
+                   command_text(
+                       commands[index]
+                   )
+                   ));
+        end
+        commands[index].version = index + 1;
+        commands[index].seq = SEQ_W'(index);
+      end
       refused++;
     end
     version_after_write.push_back(accepted());
@@ -282,8 +294,13 @@ class aks_acl_tb_scoreboard;
                ));
       return;
     end
-    if (!(next_seq == SEQ_W'(accepted_at_request) || next_seq == SEQ_W'(upper))) begin
-      tb_error($sformatf("CMD_LEVEL next sequence number %0d, expected %0d", next_seq, SEQ_W'(upper)
+    // Pushes between the AR handshake and the read's sample are seen or not
+    if (SEQ_W'(next_seq - SEQ_W'(accepted_at_request)) > upper - accepted_at_request) begin
+      tb_error($sformatf(
+               "CMD_LEVEL next sequence number %0d, expected %0d to %0d",
+               next_seq,
+               SEQ_W'(accepted_at_request),
+               SEQ_W'(upper)
                ));
     end
     mark_completed(popped + status_level, now);

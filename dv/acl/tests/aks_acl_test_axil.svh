@@ -1,6 +1,6 @@
 // ============================================================================
 // aks_acl_test_axil.svh
-// Control port under random channel timing
+// Control port under random timing and overlapped transfers
 // ============================================================================
 
   // --------------------------------------------------------------------------
@@ -352,6 +352,394 @@
             "deepest overlap taken by the block: %0d writes, %0d reads",
             u_host.writes_open_max,
             u_host.reads_open_max
+            ));
+    end_of_test();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Posted accesses
+  // --------------------------------------------------------------------------
+  // Writes are posted on the host and collected later, so that one process
+  // keeps several open. The monitor checks every response. The posted copy
+  // of the staging registers follows the posted writes, because the
+  // monitor's copy follows only the answered ones.
+  static int unsigned overlap_open_max = 4;
+  static int unsigned overlap_tickets[$];
+  static logic [31:0] posted_value[MATCH_WORDS];
+  static logic [31:0] posted_mask[MATCH_WORDS];
+  static logic [31:0] posted_priority;
+  static logic [31:0] posted_action;
+  static logic [31:0] posted_range;
+
+  static task post_write(logic [REG_ADDR_W-1:0] address, logic [31:0] data);
+    int unsigned ticket;
+    logic [1:0] resp;
+    while (overlap_tickets.size() >= overlap_open_max) begin
+      u_host.write_collect(overlap_tickets.pop_front(), resp);
+    end
+    u_host.write_post(address, data, ticket);
+    overlap_tickets.push_back(ticket);
+  endtask
+
+  static task collect_writes();
+    logic [1:0] resp;
+    while (overlap_tickets.size() > 0) u_host.write_collect(overlap_tickets.pop_front(), resp);
+    #1;
+  endtask
+
+  static task sync_posted_staging();
+    collect_writes();
+    posted_value = u_monitor.staged_value;
+    posted_mask = u_monitor.staged_mask;
+    posted_priority = u_monitor.staged_priority;
+    posted_action = u_monitor.staged_action;
+    posted_range = u_monitor.staged_range;
+  endtask
+
+  static task post_stage(logic [REG_ADDR_W-1:0] address, logic [31:0] data, ref logic [31:0] copy);
+    if (data === copy) return;
+    post_write(address, data);
+    copy = data;
+  endtask
+
+  static task post_rule(rule_t rule);
+    logic [31:0] value;
+    logic [31:0] mask;
+    for (int word = 0; word < MATCH_WORDS; word++) begin
+      value = 32'(rule.value >> (32 * word));
+      mask  = 32'(rule.mask >> (32 * word));
+      if (word == MATCH_WORDS - 1) begin
+        value[31:16] = '0;
+        mask[31:16]  = '0;
+      end
+      post_stage(REG_CMD_VALUE + 12'(4 * word), value, posted_value[word]);
+      post_stage(REG_CMD_MASK + 12'(4 * word), mask, posted_mask[word]);
+    end
+    post_stage(REG_CMD_PRIORITY, 32'(rule.rule_priority), posted_priority);
+    post_stage(REG_CMD_ACTION, rule.action, posted_action);
+  endtask
+
+  static task post_command(logic [OPCODE_W-1:0] opcode, int unsigned index, bit clear = 0,
+                           bit range_enable = 0, bit range_field = 0);
+    post_write(REG_COMMAND, command_word(
+               opcode, CMD_INDEX_W'(index), clear, range_enable, range_field));
+  endtask
+
+  // A read of each kind of register beside the open writes
+  static task read_beside_writes();
+    logic [REG_ADDR_W-1:0] staging[$];
+    logic [          31:0] data;
+    for (int word = 0; word < MATCH_WORDS; word++) begin
+      staging.push_back(REG_CMD_VALUE + 12'(4 * word));
+      staging.push_back(REG_CMD_MASK + 12'(4 * word));
+    end
+    staging = {staging, REG_CMD_PRIORITY, REG_CMD_ACTION, REG_CMD_RANGE};
+    case ($urandom_range(3))
+      0: reg_read(staging[$urandom_range(staging.size()-1)], data);
+      1: reg_read(REG_CMD_LEVEL, data);
+      2: reg_read(REG_STATUS, data);
+      default: reg_read(REG_COMMAND, data);
+    endcase
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed overlaps
+  // --------------------------------------------------------------------------
+  static key_bits_t   overlap_flows  [4];
+  static int unsigned overlap_entries[4];
+
+  static function void expect_more(longint unsigned at_start, longint unsigned at_end, string what);
+    if (at_end == at_start) tb_error($sformatf("no %s on the control port", what));
+  endfunction
+
+  // A WRITE_ENTRY and a READ_COUNTERS or CLEAR_ENTRY of another entry, the
+  // second taken while the first waits for its B
+  static task two_commands();
+    longint unsigned count_at_start;
+    int unsigned     flow;
+    count_at_start = u_monitor.commands_behind_command;
+    for (int round = 0; round < 12; round++) begin
+      flow = round % 4;
+      stage_rule(exact_rule(overlap_flows[flow], 4 + round % 3, 32'hC100_0000 + round));
+      post_command(OPC_WRITE_ENTRY, overlap_entries[flow]);
+      if (round % 3 == 2) post_command(OPC_CLEAR_ENTRY, overlap_entries[(flow+1)%4]);
+      else post_command(OPC_READ_COUNTERS, overlap_entries[(flow+1)%4], round % 2);
+      collect_writes();
+      if (round % 4 == 3) pop_all();
+    end
+    pop_all();
+    expect_more(count_at_start, u_monitor.commands_behind_command, "COMMAND write behind another");
+  endtask
+
+  // Every staging write of a rule posted, then its WRITE_ENTRY, so that the
+  // command is taken before the last staging writes are answered. The
+  // command must carry their values.
+  static task staging_then_command();
+    longint unsigned count_at_start;
+    int unsigned     flow;
+    count_at_start = u_monitor.commands_behind_staging;
+    sync_posted_staging();
+    for (int round = 0; round < 12; round++) begin
+      flow = round % 4;
+      post_rule(exact_rule(overlap_flows[flow], 1 + round % 5, 32'hC200_0000 + round));
+      post_command(OPC_WRITE_ENTRY, overlap_entries[flow]);
+      if (round % 2 == 1) begin
+        post_stage(REG_CMD_ACTION, 32'hC2D0_0000 + round, posted_action);
+        post_command(OPC_SET_DEFAULT, 0);
+      end
+      collect_writes();
+      pop_all();
+      repeat (40) @(posedge clk);
+    end
+    expect_more(count_at_start, u_monitor.commands_behind_staging,
+                "COMMAND write behind a staging write");
+  endtask
+
+  // Staging writes taken while the WRITE_ENTRY ahead of them waits for its
+  // B. The pushed command keeps its copy.
+  static task command_then_staging();
+    longint unsigned count_at_start;
+    int unsigned     flow;
+    count_at_start = u_monitor.staging_behind_command;
+    for (int round = 0; round < 12; round++) begin
+      flow = round % 4;
+      stage_rule(exact_rule(overlap_flows[flow], 2, 32'hC300_0000 + round));
+      sync_posted_staging();
+      post_command(OPC_WRITE_ENTRY, overlap_entries[flow]);
+      post_stage(REG_CMD_ACTION, 32'hBAD0_0000 + round, posted_action);
+      post_stage(REG_CMD_PRIORITY, 32'd0, posted_priority);
+      post_stage(REG_CMD_VALUE, ~posted_value[0], posted_value[0]);
+      collect_writes();
+      pop_all();
+      repeat (40) @(posedge clk);
+    end
+    expect_more(count_at_start, u_monitor.staging_behind_command,
+                "staging write behind a COMMAND write");
+  endtask
+
+  // Reads of the registers being written, and of the levels and the status
+  // while COMMAND writes wait for their B
+  static task reads_during_writes();
+    longint unsigned        count_at_start;
+    logic            [31:0] data;
+    count_at_start = u_monitor.reads_of_open_writes;
+    sync_posted_staging();
+    for (int round = 0; round < 16; round++) begin
+      post_stage(REG_CMD_ACTION, 32'hC400_0000 + round, posted_action);
+      reg_read(REG_CMD_ACTION, data);
+      post_write(REG_UPDATE_WAIT, 32'(1 + round % UPDATE_WAIT_MAX));
+      reg_read(REG_UPDATE_WAIT, data);
+      post_write(REG_INT_ENABLE, 32'(round % 8));
+      post_stage(REG_CMD_RANGE, {16'(round * 300 + 900), 16'(round * 300)}, posted_range);
+      reg_read(REG_INT_ENABLE, data);
+      reg_read(REG_CMD_RANGE, data);
+      post_command(OPC_READ_COUNTERS, overlap_entries[round%4]);
+      post_command(OPC_WRITE_RANGE, round % RANGE_COUNT, 0, 1, round % 2);
+      reg_read(REG_CMD_LEVEL, data);
+      reg_read(REG_STATUS, data);
+      collect_writes();
+      if (round % 4 == 3) pop_all();
+    end
+    pop_all();
+    reg_write(REG_INT_ENABLE, 32'h0);
+    expect_more(count_at_start, u_monitor.reads_of_open_writes,
+                "read of a register with a write open");
+  endtask
+
+  // With the status FIFO full, commands stay in the command FIFO. Three are
+  // pushed, then two COMMAND writes overlap: the first fills the FIFO and the
+  // second is refused. Then, with the FIFO full, the first of two is refused
+  // and a status pop makes room for the second while the first's B is held.
+  static task command_refused_behind_command();
+    int unsigned        tickets[2];
+    logic        [ 1:0] resp   [2];
+    logic        [31:0] first;
+    logic        [31:0] second;
+    bit                 valid;
+    collect_writes();
+    pop_all();
+    for (int command = 0; command < STATUS_FIFO_DEPTH; command++) begin
+      read_counters(overlap_entries[command%4], 0, 0);
+    end
+    wait_status_level(STATUS_FIFO_DEPTH);
+    for (int command = 0; command < CMD_FIFO_DEPTH - 1; command++) begin
+      read_counters(overlap_entries[command%4], 1, 0);
+    end
+    repeat (40) @(posedge clk);
+    expect_levels(CMD_FIFO_DEPTH - 1, STATUS_FIFO_DEPTH,
+                  "three commands behind a full status FIFO");
+    first = command_word(OPC_READ_COUNTERS, CMD_INDEX_W'(overlap_entries[0]));
+    second = command_word(OPC_CLEAR_ENTRY, CMD_INDEX_W'(overlap_entries[1]));
+    u_host.write_post(REG_COMMAND, first, tickets[0]);
+    u_host.write_post(REG_COMMAND, second, tickets[1]);
+    u_host.write_collect(tickets[0], resp[0]);
+    u_host.write_collect(tickets[1], resp[1]);
+    #1;
+    if (resp[0] !== AXI_OKAY || resp[1] !== AXI_SLVERR) begin
+      tb_error($sformatf(
+               "two overlapped COMMAND writes with room for one answered %b and %b, expected %b and %b",
+               resp[0],
+               resp[1],
+               AXI_OKAY,
+               AXI_SLVERR
+               ));
+    end
+    expect_levels(CMD_FIFO_DEPTH, STATUS_FIFO_DEPTH, "after the overlapped pushes");
+
+    // Refused, then taken behind a pop
+    set_update_wait(1);
+    u_host.response_delay_min = 30;
+    u_host.response_delay_max = 40;
+    first = command_word(OPC_READ_COUNTERS, CMD_INDEX_W'(overlap_entries[2]), 1);
+    second = command_word(OPC_WRITE_RANGE, 16'd3, 0, 1, 0);
+    u_host.write_post(REG_COMMAND, first, tickets[0]);
+    u_host.write_post(REG_COMMAND, second, tickets[1]);
+    pop_status(valid);
+    u_host.write_collect(tickets[0], resp[0]);
+    u_host.write_collect(tickets[1], resp[1]);
+    #1;
+    u_host.response_delay_min = 2;
+    u_host.response_delay_max = 6;
+    if (resp[0] !== AXI_SLVERR || resp[1] !== AXI_OKAY) begin
+      tb_error($sformatf(
+               "a COMMAND write into a full FIFO and one behind a pop answered %b and %b, expected %b and %b",
+               resp[0],
+               resp[1],
+               AXI_SLVERR,
+               AXI_OKAY
+               ));
+    end
+    pop_all();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random overlaps
+  // --------------------------------------------------------------------------
+  static task posted_random_command(int unsigned window);
+    bit valid;
+    case ($urandom_range(99)) inside
+      [0 : 39]: begin
+        post_rule(random_rule());
+        post_command(OPC_WRITE_ENTRY, random_entry(window));
+      end
+      [40 : 54]:
+      post_command(OPC_CLEAR_ENTRY,
+                   $urandom_range(4) == 0 ? random_entry(window) : random_valid_entry());
+      [55 : 74]:
+      post_command(OPC_READ_COUNTERS,
+                   $urandom_range(4) == 0 ? random_entry(window) : random_valid_entry(),
+                   $urandom_range(1));
+      [75 : 84]: begin
+        range_cfg_t range;
+        range = random_range();
+        post_stage(REG_CMD_RANGE, {range.high, range.low}, posted_range);
+        post_command(OPC_WRITE_RANGE, $urandom_range(RANGE_COUNT - 1), 0, range.enable,
+                     range.field);
+      end
+      [85 : 89]: begin
+        post_stage(REG_CMD_ACTION, $urandom(), posted_action);
+        post_command(OPC_SET_DEFAULT, 0);
+      end
+      default: read_beside_writes();
+    endcase
+    if ($urandom_range(2) == 0) read_beside_writes();
+    if ($urandom_range(2) == 0) pop_status(valid);
+    if ($urandom_range(7) == 0) begin
+      collect_writes();
+      pop_all();
+    end
+  endtask
+
+  static task posted_traffic(longint unsigned keys, int unsigned commands, int unsigned window);
+    start_random_stream(keys);
+    axil_side_on = 1;
+    fork
+      axil_side_writes();
+      axil_side_reads();
+    join_none
+    sync_posted_staging();
+    for (int command = 0; command < commands; command++) begin
+      posted_random_command(window);
+      if ($urandom_range(3) == 0) repeat ($urandom_range(0, 40)) @(posedge clk);
+    end
+    collect_writes();
+    while (random_keys_left > 0) @(posedge clk);
+    random_stream_on = 0;
+    axil_side_on = 0;
+    while (axil_side_running > 0) @(posedge clk);
+    pop_all();
+    drain_keys();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // axil_overlap
+  // --------------------------------------------------------------------------
+  static task test_axil_overlap();
+    int unsigned     window;
+    longint unsigned counts_at_start[5];
+    window = ENTRY_COUNT < 96 ? ENTRY_COUNT / 2 : 48;
+    start_block();
+    set_backpressure(85, 10);
+    for (int flow = 0; flow < 4; flow++) begin
+      overlap_flows[flow]   = flow_key(300 + flow);
+      overlap_entries[flow] = 8 + 5 * flow;
+      write_entry(overlap_entries[flow], exact_rule(overlap_flows[flow], 3, 32'hC000_0000 + flow));
+    end
+    pop_all();
+    start_background('{overlap_flows[0], overlap_flows[1], overlap_flows[2], overlap_flows[3]});
+
+    // Fixed timing, each B and R held two to six cycles
+    u_host.overlap = 1;
+    u_host.writes_in_flight_max = 3;
+    u_host.reads_in_flight_max = 2;
+    u_host.response_delay_min = 2;
+    u_host.response_delay_max = 6;
+    two_commands();
+    staging_then_command();
+    command_then_staging();
+    reads_during_writes();
+    command_refused_behind_command();
+    stop_background();
+    u_host.overlap = 0;
+    u_host.response_delay_min = 0;
+    u_host.response_delay_max = 3;
+
+    // Random timing, with the side writer and reader
+    counts_at_start = '{
+        u_monitor.commands_behind_command,
+        u_monitor.commands_behind_staging,
+        u_monitor.staging_behind_command,
+        u_monitor.reads_of_open_writes,
+        u_monitor.reads_beside_writes
+    };
+    u_host.random_timing = 1;
+    set_backpressure(75, 15);
+    load_random_rules(window, window);
+    posted_traffic(8_000, 200, window);
+    expect_more(counts_at_start[0], u_monitor.commands_behind_command,
+                "COMMAND write behind another under random timing");
+    expect_more(counts_at_start[1], u_monitor.commands_behind_staging,
+                "COMMAND write behind a staging write under random timing");
+    expect_more(counts_at_start[2], u_monitor.staging_behind_command,
+                "staging write behind a COMMAND write under random timing");
+    expect_more(counts_at_start[3], u_monitor.reads_of_open_writes,
+                "read of a register with a write open under random timing");
+    expect_more(counts_at_start[4], u_monitor.reads_beside_writes,
+                "read beside a write under random timing");
+
+    tb_note($sformatf(
+            "COMMAND behind COMMAND %0d, COMMAND behind staging %0d, staging behind COMMAND %0d, reads beside writes %0d, reads of open writes %0d",
+            u_monitor.commands_behind_command,
+            u_monitor.commands_behind_staging,
+            u_monitor.staging_behind_command,
+            u_monitor.reads_beside_writes,
+            u_monitor.reads_of_open_writes
+            ));
+    tb_note($sformatf(
+            "deepest overlap taken by the block: %0d writes, %0d reads, %0d commands refused",
+            u_host.writes_open_max,
+            u_host.reads_open_max,
+            scoreboard.refused
             ));
     end_of_test();
   endtask

@@ -355,6 +355,7 @@
       "reset_known": test_reset_known();
       "reset_in_clear": test_reset_in_clear();
       "axil_protocol": test_axil_protocol();
+      "axil_overlap": test_axil_overlap();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
