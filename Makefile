@@ -22,7 +22,7 @@ JOBS   ?= $(shell nproc)
 BLOCKS := lpm acl ecmp
 
 # Blocks whose coverage, proofs and mutants have joined CI
-COVERAGE_BLOCKS := lpm acl
+COVERAGE_BLOCKS := lpm acl ecmp
 FORMAL_BLOCKS   := lpm acl
 MUTANT_BLOCKS   := lpm acl
 BUILDS :=

@@ -582,21 +582,72 @@ aks_ecmp_activity with requests at every gap on one row and one bit, with
 READ_ACTIVITY and WRITE_BUCKET_IF_IDLE among them and sweep steps, against a
 plain bit array.
 
-8.3 Coverage, proofs and mutants
---------------------------------
+8.3 Coverage
+------------
 
-make coverage measures line and branch coverage and the test plan's cover
-points, among them a forced bubble and one taken in an idle cycle, every
-status code, NO_GROUP and NO_BUCKET results, requests one, two and three
-slots behind a write of the same row, a READ_ACTIVITY whose mask meets a
-request's bit in flight, the result FIFO full with credits at zero, the
-status FIFO full with a command waiting for its credit, a refused push, a
-fragment and each field enable alone. make formal proves at small sizes
-that the activity unit equals a plain bit array, the bubble order rule of
-section 3.1, requests in equal results out in order with none lost or
-duplicated, statuses in command order within the status credit, and the
-offset below the region size. make mutants runs the block's table of 30
-mutants.
+make coverage reruns 15 of the tests of section 8.1 in Verilator at the
+shipped size and merges their line, branch and cover-point counts. The runs
+are listed in dv/ecmp/coverage.mk. The target fails unless line and branch
+coverage of the RTL each reach 90% and every cover point below is hit at
+least once, and it fails on any run that does not pass or leaves no
+coverage. The RTL is rtl/ecmp and the primitives of rtl/common that the
+block uses, with the RAM wrappers in the flop form that the tests build.
+Code left out of the figures is listed with its reason in
+dv/ecmp/coverage_waivers: assertion-only code, constant functions evaluated
+at elaboration, the empty default of the bubble build and the FIFO read arm
+past the last entry. The cover points are written in dv/ecmp/cover and bound
+into the RTL modules, so the RTL itself carries none.
+
+The cover points are given in the table below, each with a test of the set
+that hits it.
+
+========================  ===================================================  ======================
+Cover point               Condition                                            Test
+========================  ===================================================  ======================
+bubble_forced_c           A forced bubble is taken while a request waits       update_wait_limits
+bubble_idle_c             A bubble is taken with no request offered            bad_commands
+fragment_c                A fragment is hashed with a port field enabled       fragments
+field_src_addr_c          A request is hashed with src_addr enabled alone      field_enables
+field_dst_addr_c          A request is hashed with dst_addr enabled alone      field_enables
+field_src_port_c          A request is hashed with src_port enabled alone      field_enables
+field_dst_port_c          A request is hashed with dst_port enabled alone      field_enables
+field_protocol_c          A request is hashed with protocol enabled alone      field_enables
+region_switch_rewrite_c   The next command after a region switch writes a      region_switch
+                          bucket of the old region, within 8 cycles of it
+forward_one_c             A request at B takes its row from the slot one       idle_spacing
+                          ahead (the R register)
+forward_two_c             A request at B takes its row from the slot two       idle_spacing
+                          ahead (the last write)
+forward_three_c           A request at B takes its row from the slot three     idle_spacing
+                          ahead (the previous write)
+clear_meets_request_c     A READ_ACTIVITY mask clears a bit that a request     activity_clear_offsets
+                          one to three slots ahead set
+if_idle_write_c           WRITE_BUCKET_IF_IDLE finds its bit clear and         idle_spacing
+                          writes
+if_idle_active_c          WRITE_BUCKET_IF_IDLE finds its bit set               idle_spacing
+result_no_group_c         A result with status NO_GROUP is built               invalid_entries
+result_no_bucket_c        A result with status NO_BUCKET is built              invalid_entries
+result_full_no_credit_c   The result FIFO holds 16 results under               reset_traffic
+                          backpressure and the intake has no credit
+status_ok_c               A status with code OK is pushed                      bad_commands
+status_active_c           A status with code ACTIVE is pushed                  idle_spacing
+status_bad_index_c        A status with code BAD_INDEX is pushed               bad_commands
+status_bad_range_c        A status with code BAD_RANGE is pushed               bad_commands
+status_bad_opcode_c       A status with code BAD_OPCODE is pushed              bad_commands
+status_full_waiting_c     A command waits after the sweep with no status       status_fifo_full
+                          FIFO place free
+cmd_fifo_full_c           The command FIFO holds 4 commands                    cmd_fifo_full
+cmd_refused_c             A COMMAND write is refused                           cmd_fifo_full
+========================  ===================================================  ======================
+
+8.4 Proofs and mutants
+----------------------
+
+make formal proves at small sizes that the activity unit equals a plain bit
+array, the bubble order rule of section 3.1, requests in equal results out
+in order with none lost or duplicated, statuses in command order within the
+status credit, and the offset below the region size. make mutants runs the
+block's table of 30 mutants.
 
 9 What Was Run
 ==============

@@ -24,6 +24,7 @@ lint_waivers_ecmp := rtl/ecmp/lint/waivers.vlt
 # Tests
 # ----------------------------------------------------------------------------
 include dv/ecmp/dv.mk
+include dv/ecmp/coverage.mk
 
 # ----------------------------------------------------------------------------
 # Mutants, each on a copy of the RTL against its test
