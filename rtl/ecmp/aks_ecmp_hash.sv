@@ -185,12 +185,25 @@ module aks_ecmp_hash
   `AKS_ASSERT(flow_known_a, h_request |-> !$isunknown({i_flow_i, i_fragment_i}))
   `AKS_ASSERT(set_hash_known_a, h_set_hash |-> !$isunknown(i_data_i[SEED_W+FIELD_COUNT-1:0]))
 
+`ifndef AKS_ASSERT_OFF
+  // Edges clocked since reset. The write checks below look back one and two
+  // edges, and after a reset of a single edge that look would reach values
+  // from before the reset.
+  logic [1:0] history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= '0;
+    end else begin
+      history_q <= {history_q[0], 1'b1};
+    end
+  end
+
   // The enables change only after a SET_HASH at H, the seed only two
   // cycles after one, when that bubble is at S
-  `AKS_ASSERT(enable_write_at_h_a, !$stable(field_enable_q) |-> $past(h_set_hash))
-  `AKS_ASSERT(seed_write_at_s_a, !$stable(seed_q) |-> $past(h_set_hash, 2))
+  `AKS_ASSERT(enable_write_at_h_a, history_q[0] && !$stable(field_enable_q) |-> $past(h_set_hash))
+  `AKS_ASSERT(seed_write_at_s_a, history_q[1] && !$stable(seed_q) |-> $past(h_set_hash, 2))
 
-`ifndef AKS_ASSERT_OFF
   // Published check value of CRC-32C
   localparam int unsigned CHECK_BYTES = 9;
   localparam logic [8*CHECK_BYTES-1:0] CHECK_TEXT = "123456789";

@@ -180,7 +180,8 @@ module aks_ecmp_intake
   // ==========================================================================
   assign request_taken_o = i_slot_q.valid && !i_slot_q.bubble;
   assign bubble_taken_o  = i_slot_q.valid && i_slot_q.bubble && (i_slot_q.op != OP_SWEEP);
-  assign idle_o          = credits_full && !i_slot_q.valid;
+  // Sweep steps are not commands, so they leave the block idle
+  assign idle_o          = credits_full && !request_taken_o && !bubble_taken_o;
 
   // Header fields that the hash does not use
   logic req_unused;

@@ -131,7 +131,7 @@ module aks_ecmp_regs
       status_pushed_q <= 1'b0;
       status_code_q   <= ST_OK;
       cmd_refused_q   <= 1'b0;
-      idle_q          <= 1'b0;
+      idle_q          <= 1'b1;
       ready_q         <= 1'b0;
     end else begin
       request_taken_q <= request_taken_i;
