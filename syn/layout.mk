@@ -28,6 +28,7 @@ endif
 LAYOUT_MACROS_aks_lpm_single := fakeram7_256x256 fakeregfile_128x64
 LAYOUT_MACROS_aks_lpm_vrf    := fakeram7_256x256 fakeregfile_128x64
 LAYOUT_MACROS_aks_acl        := fakeram7_256x32 fakeregfile_128x64
+LAYOUT_MACROS_aks_ecmp       := fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
 LAYOUT_MACROS := $(LAYOUT_MACROS_$(LAYOUT_TOP))
 
 export ADDITIONAL_LEFS = $(foreach name,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(name).lef)
