@@ -69,6 +69,7 @@ aks_find_first     Lowest set bit by a binary tree
 aks_ram_1r1w       One-read one-write RAM wrapper, flops or register-file macros
 aks_ram_1rw        Single-port RAM wrapper, flops or SRAM macros
 aks_reset_sync     Two-stage reset synchronizer
+aks_axil_slave     AXI4-Lite slave channels with one write and one read strobe
 =================  ===========================================================
 
 The RAM wrappers hold a behavioural flop array. With AKS_ASAP7_MACROS
@@ -572,14 +573,15 @@ the sum.
 6 Control and Status
 ====================
 
-The control port captures AW and W separately, performs the write once both
-are held, and returns B. Neither ready rises again until the B handshake,
-so one write is outstanding. A read is decoded in the cycle after its AR
-handshake, and ARREADY stays low until the R handshake. Single registers are
-decoded on the full address, and register arrays by block.
+The control port's channels are the shared AXI4-Lite slave (aks_axil_slave)
+that every block uses. It captures AW and W separately and performs the write
+once both are held and no B response waits, so the next address and data can
+be taken while a response waits. A read is decoded once its address is held
+and no R data waits. Single registers are decoded on the full address, and
+register arrays by block.
 
-The read channel, the read multiplexer, the counters and the group-count
-snapshot are placed in aks_cs_regs, below aks_ctrl_status. The event inputs
+The read multiplexer, the counters and the group-count snapshot are placed
+in aks_cs_regs, below aks_ctrl_status. The event inputs
 (keys taken, releases, statuses, lost groups and the group counts) are
 registered before they reach the counters. In the decode cycle of a
 GROUPS_FREE read the registered allocated and quarantined counts are loaded

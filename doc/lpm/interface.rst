@@ -185,12 +185,13 @@ s_axil_rvalid_o     out  1
 s_axil_rready_i     in   1
 ==================  ===  =====  ===========================================
 
-The slave takes one read and one write at a time. A new write address or
-data is not accepted before the B handshake of the previous write, and a new
-read address is not accepted before the R handshake of the previous read. A
-read and a write can be in progress together. Writes take effect in the
-order of their B responses, and each write is checked against the state left
-by every earlier write.
+The slave performs one write and one read at a time. The address and data
+of the next write can be accepted while the B response of the previous write
+waits, and that write is performed only after the B handshake. Likewise the
+next read address can be accepted while the previous read data waits. A read
+and a write can be in progress together. Writes take effect in the order of
+their B responses, and each write is checked against the state left by every
+earlier write.
 
 3 Clock and Reset
 =================

@@ -17,14 +17,11 @@ module aks_cs_regs
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
-    // AXI4-Lite read channels
-    input  logic        [   REG_ADDR_W-1:0] s_axil_araddr_i,
-    input  logic                            s_axil_arvalid_i,
-    output logic                            s_axil_arready_o,
-    output logic        [             31:0] s_axil_rdata_o,
-    output logic        [              1:0] s_axil_rresp_o,
-    output logic                            s_axil_rvalid_o,
-    input  logic                            s_axil_rready_i,
+    // Read strobe
+    input  logic                            read_valid_i,
+    input  logic        [   REG_ADDR_W-1:0] read_addr_i,
+    output logic        [             31:0] read_data_o,
+    output logic                            read_error_o,
     // Registers held on the write side
     input  logic                            enable_i,
     input  logic                            idle_i,
@@ -79,59 +76,15 @@ module aks_cs_regs
   localparam int unsigned ROUTE_VALID_BIT = 31;
 
   // ==========================================================================
-  // Read channel
+  // Read strobe
   // ==========================================================================
-  logic                  ar_ready_q;
-  logic                  ar_held_q;
-  logic                  ar_held_d;
-  logic [REG_ADDR_W-1:0] ar_addr_q;
-  logic                  r_valid_q;
-  logic                  r_valid_d;
-  logic [    WORD_W-1:0] r_data_q;
-  logic [           1:0] r_resp_q;
-  logic                  ar_fire;
-  logic                  r_fire;
-  logic                  read_go;
-  logic [    WORD_W-1:0] read_data;
-  logic                  read_hit;
-  logic                  read_pop;
+  logic [WORD_W-1:0] read_data;
+  logic              read_hit;
+  logic              read_pop;
 
-  assign ar_fire   = s_axil_arvalid_i && ar_ready_q;
-  assign r_fire    = r_valid_q && s_axil_rready_i;
-  assign read_go   = ar_held_q;
-
-  assign ar_held_d = (ar_held_q && !read_go) || ar_fire;
-  assign r_valid_d = (r_valid_q && !r_fire) || read_go;
-  assign st_pop_o  = read_go && read_pop && st_head_valid_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_ready_q <= 1'b0;
-      ar_held_q  <= 1'b0;
-      r_valid_q  <= 1'b0;
-      r_data_q   <= '0;
-      r_resp_q   <= AXI_RESP_OKAY;
-    end else begin
-      ar_ready_q <= !ar_held_d && !r_valid_d;
-      ar_held_q  <= ar_held_d;
-      r_valid_q  <= r_valid_d;
-      if (read_go) begin
-        r_data_q <= read_data;
-        r_resp_q <= read_hit ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ar_fire) begin
-      ar_addr_q <= s_axil_araddr_i;
-    end
-  end
-
-  assign s_axil_arready_o = ar_ready_q;
-  assign s_axil_rvalid_o  = r_valid_q;
-  assign s_axil_rdata_o   = r_data_q;
-  assign s_axil_rresp_o   = r_resp_q;
+  assign read_data_o  = read_data;
+  assign read_error_o = !read_hit;
+  assign st_pop_o     = read_valid_i && read_pop && st_head_valid_i;
 
   // ==========================================================================
   // Event capture and status inputs
@@ -247,7 +200,7 @@ module aks_cs_regs
   logic [GROUP_COUNT_W-1:0] snapshot_allocated_q;
   logic [GROUP_COUNT_W-1:0] snapshot_quarantined_q;
 
-  assign snapshot_take = read_go && (ar_addr_q == REG_GROUPS_FREE);
+  assign snapshot_take = read_valid_i && (read_addr_i == REG_GROUPS_FREE);
 
   // Taken from the same registered counts as the free value being returned,
   // so the three reads of one snapshot sum to GROUP_COUNT under any load
@@ -308,23 +261,23 @@ module aks_cs_regs
     read_data = '0;
     read_hit  = 1'b1;
     read_pop  = 1'b0;
-    if (ar_addr_q[1:0] != 2'b00) begin
+    if (read_addr_i[1:0] != 2'b00) begin
       read_hit = 1'b0;
-    end else if (ar_addr_q[REG_ADDR_W-1:ROUTE_BLOCK_LSB]
+    end else if (read_addr_i[REG_ADDR_W-1:ROUTE_BLOCK_LSB]
                  == REG_DEFAULT_ROUTE[REG_ADDR_W-1:ROUTE_BLOCK_LSB]) begin
-      read_data = route_word[ar_addr_q[2+:ROUTE_INDEX_W]];
-    end else if (ar_addr_q[REG_ADDR_W-1:STREAM_BLOCK_LSB]
+      read_data = route_word[read_addr_i[2+:ROUTE_INDEX_W]];
+    end else if (read_addr_i[REG_ADDR_W-1:STREAM_BLOCK_LSB]
                  == REG_KEYS_IN[REG_ADDR_W-1:STREAM_BLOCK_LSB]) begin
-      read_data = keys_in_q[ar_addr_q[2+:STREAM_INDEX_W]];
-    end else if (ar_addr_q[REG_ADDR_W-1:STREAM_BLOCK_LSB]
+      read_data = keys_in_q[read_addr_i[2+:STREAM_INDEX_W]];
+    end else if (read_addr_i[REG_ADDR_W-1:STREAM_BLOCK_LSB]
                  == REG_RESULTS_OUT[REG_ADDR_W-1:STREAM_BLOCK_LSB]) begin
-      read_data = results_out_q[ar_addr_q[2+:STREAM_INDEX_W]];
-    end else if (ar_addr_q[REG_ADDR_W-1:CODE_BLOCK_LSB]
+      read_data = results_out_q[read_addr_i[2+:STREAM_INDEX_W]];
+    end else if (read_addr_i[REG_ADDR_W-1:CODE_BLOCK_LSB]
                  == REG_CMD_DONE[REG_ADDR_W-1:CODE_BLOCK_LSB]) begin
-      read_hit  = (ar_addr_q[2+:CODE_INDEX_W] < CODE_INDEX_W'(CODE_COUNT));
-      read_data = cmd_done_q[ar_addr_q[2+:CODE_INDEX_W]];
+      read_hit  = (read_addr_i[2+:CODE_INDEX_W] < CODE_INDEX_W'(CODE_COUNT));
+      read_data = cmd_done_q[read_addr_i[2+:CODE_INDEX_W]];
     end else begin
-      case (ar_addr_q)
+      case (read_addr_i)
         REG_ID:                 read_data = ID_VALUE;
         REG_BUILD:              read_data = build_word;
         REG_GROUP_COUNT:        read_data = WORD_W'(GROUP_COUNT);
@@ -357,9 +310,6 @@ module aks_cs_regs
         default:                read_hit = 1'b0;
       endcase
     end
-    if (!read_hit) begin
-      read_data = '0;
-    end
   end
 
   // ==========================================================================
@@ -372,11 +322,7 @@ module aks_cs_regs
   `AKS_ASSERT_STATIC(results_block_aligned_a, REG_RESULTS_OUT[STREAM_BLOCK_LSB-1:0] == '0)
   `AKS_ASSERT_STATIC(code_block_aligned_a, REG_CMD_DONE[CODE_BLOCK_LSB-1:0] == '0)
 
-  // Read channels
-  `AKS_ASSERT_HANDSHAKE(ar_hold_a, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i)
-  `AKS_ASSERT_HANDSHAKE(r_hold_a, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o
-                        })
-  `AKS_ASSERT_NEVER(read_while_response_a, read_go && r_valid_q)
+  `AKS_ASSERT_KNOWN(status_pop_known_a, st_pop_o)
   `AKS_ASSERT(status_code_range_a, st_push_i |-> 32'(st_code_i) < CODE_COUNT)
 
   // Group-count snapshot
@@ -384,10 +330,17 @@ module aks_cs_regs
   // Decoded apart from snapshot_take, so that a fault in the capture enable
   // fails these checks
   logic        free_read;
+  logic [31:0] free_value_q;
   logic [31:0] snapshot_sum;
 
-  assign free_read = read_go && (ar_addr_q == REG_GROUPS_FREE);
-  assign snapshot_sum = 32'(r_data_q) + 32'(snapshot_allocated_q) + 32'(snapshot_quarantined_q);
+  always_ff @(posedge clk_i) begin
+    if (free_read) begin
+      free_value_q <= read_data;
+    end
+  end
+
+  assign free_read = read_valid_i && (read_addr_i == REG_GROUPS_FREE);
+  assign snapshot_sum = free_value_q + 32'(snapshot_allocated_q) + 32'(snapshot_quarantined_q);
 `endif
 
   `AKS_ASSERT(snapshot_sum_a, free_read && alloc_ready_q |=> snapshot_sum == GROUP_COUNT)

@@ -88,70 +88,51 @@ module aks_ctrl_status
   localparam logic [3:0] WSTRB_FULL = 4'hF;
 
   // ==========================================================================
-  // Write channel
+  // AXI4-Lite slave
   // ==========================================================================
-  logic                  aw_ready_q;
-  logic                  aw_held_q;
-  logic                  aw_held_d;
-  logic [REG_ADDR_W-1:0] aw_addr_q;
-  logic                  w_ready_q;
-  logic                  w_held_q;
-  logic                  w_held_d;
-  logic [    WORD_W-1:0] w_data_q;
-  logic [           3:0] w_strb_q;
-  logic                  b_valid_q;
-  logic                  b_valid_d;
-  logic [           1:0] b_resp_q;
-  logic                  aw_fire;
-  logic                  w_fire;
-  logic                  b_fire;
   logic                  write_go;
+  logic [REG_ADDR_W-1:0] write_addr;
+  logic [    WORD_W-1:0] write_data;
+  logic [           3:0] write_strb;
   logic                  write_error;
+  logic                  read_go;
+  logic [REG_ADDR_W-1:0] read_addr;
+  logic [    WORD_W-1:0] read_data;
+  logic                  read_error;
 
-  assign aw_fire = s_axil_awvalid_i && aw_ready_q;
-  assign w_fire = s_axil_wvalid_i && w_ready_q;
-  assign b_fire = b_valid_q && s_axil_bready_i;
-  assign write_go = aw_held_q && w_held_q;
-
-  assign aw_held_d = (aw_held_q && !write_go) || aw_fire;
-  assign w_held_d = (w_held_q && !write_go) || w_fire;
-  assign b_valid_d = (b_valid_q && !b_fire) || write_go;
-
-  // Ready returns only after the response, so one write is outstanding
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_ready_q <= 1'b0;
-      w_ready_q  <= 1'b0;
-      aw_held_q  <= 1'b0;
-      w_held_q   <= 1'b0;
-      b_valid_q  <= 1'b0;
-      b_resp_q   <= AXI_RESP_OKAY;
-    end else begin
-      aw_ready_q <= !aw_held_d && !b_valid_d;
-      w_ready_q  <= !w_held_d && !b_valid_d;
-      aw_held_q  <= aw_held_d;
-      w_held_q   <= w_held_d;
-      b_valid_q  <= b_valid_d;
-      if (write_go) begin
-        b_resp_q <= write_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_fire) begin
-      aw_addr_q <= s_axil_awaddr_i;
-    end
-    if (w_fire) begin
-      w_data_q <= s_axil_wdata_i;
-      w_strb_q <= s_axil_wstrb_i;
-    end
-  end
-
-  assign s_axil_awready_o = aw_ready_q;
-  assign s_axil_wready_o  = w_ready_q;
-  assign s_axil_bvalid_o  = b_valid_q;
-  assign s_axil_bresp_o   = b_resp_q;
+  aks_axil_slave #(
+      .ADDR_W(REG_ADDR_W),
+      .DATA_W(WORD_W)
+  ) u_axil (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .write_valid_o   (write_go),
+      .write_addr_o    (write_addr),
+      .write_data_o    (write_data),
+      .write_strb_o    (write_strb),
+      .write_error_i   (write_error),
+      .read_valid_o    (read_go),
+      .read_addr_o     (read_addr),
+      .read_data_i     (read_data),
+      .read_error_i    (read_error)
+  );
 
   // ==========================================================================
   // Write decode
@@ -186,10 +167,10 @@ module aks_ctrl_status
     sel_cmd_push           = 1'b0;
     sel_int_status         = 1'b0;
     sel_int_enable         = 1'b0;
-    if (w_strb_q != WSTRB_FULL) begin
+    if (write_strb != WSTRB_FULL) begin
       write_error = 1'b1;
     end else begin
-      case (aw_addr_q)
+      case (write_addr)
         REG_CTRL:               sel_ctrl = 1'b1;
         REG_TABLE_BASE: begin
           write_error    = base_locked;
@@ -248,34 +229,34 @@ module aks_ctrl_status
       int_enable_q         <= '0;
     end else begin
       if (write_go && sel_ctrl) begin
-        enable_q <= w_data_q[CTRL_ENABLE_BIT];
+        enable_q <= write_data[CTRL_ENABLE_BIT];
       end
       if (write_go && sel_table_base) begin
-        table_base_q <= w_data_q[TABLE_BASE_W-1:0];
+        table_base_q <= write_data[TABLE_BASE_W-1:0];
       end
       if (write_go && sel_group_base) begin
-        group_base_q <= w_data_q[GROUP_BASE_W-1:0];
+        group_base_q <= write_data[GROUP_BASE_W-1:0];
       end
       if (write_go && sel_cmd_ctrl) begin
-        cmd_op_q           <= cmd_op_e'(w_data_q[CMD_OP_BIT]);
-        cmd_vrf_q          <= w_data_q[CMD_VRF_LSB+:VRF_W];
-        cmd_length_q       <= w_data_q[CMD_LENGTH_LSB+:DEPTH_W];
-        cmd_cover_length_q <= w_data_q[CMD_COVER_LENGTH_LSB+:DEPTH_W];
+        cmd_op_q           <= cmd_op_e'(write_data[CMD_OP_BIT]);
+        cmd_vrf_q          <= write_data[CMD_VRF_LSB+:VRF_W];
+        cmd_length_q       <= write_data[CMD_LENGTH_LSB+:DEPTH_W];
+        cmd_cover_length_q <= write_data[CMD_COVER_LENGTH_LSB+:DEPTH_W];
       end
       if (write_go && sel_cmd_prefix) begin
-        cmd_prefix_q <= w_data_q;
+        cmd_prefix_q <= write_data;
       end
       if (write_go && sel_cmd_next_hop) begin
-        cmd_next_hop_q <= w_data_q[NEXT_HOP_W-1:0];
+        cmd_next_hop_q <= write_data[NEXT_HOP_W-1:0];
       end
       if (write_go && sel_cmd_cover_next_hop) begin
-        cmd_cover_next_hop_q <= w_data_q[NEXT_HOP_W-1:0];
+        cmd_cover_next_hop_q <= write_data[NEXT_HOP_W-1:0];
       end
       if (cmd_push) begin
         cmd_seq_q <= cmd_seq_q + 1'b1;
       end
       if (write_go && sel_int_enable) begin
-        int_enable_q <= w_data_q[INT_W-1:0];
+        int_enable_q <= write_data[INT_W-1:0];
       end
     end
   end
@@ -417,8 +398,8 @@ module aks_ctrl_status
     cmd_failed_d   = cmd_failed_q;
     lookup_error_d = lookup_error_q;
     if (write_go && sel_int_status) begin
-      cmd_failed_d   = cmd_failed_q && !w_data_q[INT_CMD_FAILED_BIT];
-      lookup_error_d = lookup_error_q && !w_data_q[INT_LOOKUP_ERROR_BIT];
+      cmd_failed_d   = cmd_failed_q && !write_data[INT_CMD_FAILED_BIT];
+      lookup_error_d = lookup_error_q && !write_data[INT_LOOKUP_ERROR_BIT];
     end
     if (st_push_i && st_i.code != ST_OK) begin
       cmd_failed_d = 1'b1;
@@ -467,13 +448,10 @@ module aks_ctrl_status
   ) u_regs (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .s_axil_araddr_i     (s_axil_araddr_i),
-      .s_axil_arvalid_i    (s_axil_arvalid_i),
-      .s_axil_arready_o    (s_axil_arready_o),
-      .s_axil_rdata_o      (s_axil_rdata_o),
-      .s_axil_rresp_o      (s_axil_rresp_o),
-      .s_axil_rvalid_o     (s_axil_rvalid_o),
-      .s_axil_rready_i     (s_axil_rready_i),
+      .read_valid_i        (read_go),
+      .read_addr_i         (read_addr),
+      .read_data_o         (read_data),
+      .read_error_o        (read_error),
       .enable_i            (enable_q),
       .idle_i              (idle_q),
       .table_base_i        (table_base_q),
@@ -514,17 +492,7 @@ module aks_ctrl_status
   `AKS_ASSERT_STATIC(vrfs_in_range_a, VRF_COUNT >= 1 && VRF_COUNT <= VRF_MAX)
   `AKS_ASSERT_STATIC(groups_in_range_a, GROUP_COUNT >= 1 && GROUP_COUNT <= GROUP_MAX)
 
-  // Host side of the control port
-  `AKS_ASSERT_HANDSHAKE(aw_hold_a, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i)
-  `AKS_ASSERT_HANDSHAKE(w_hold_a, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i, s_axil_wstrb_i
-                        })
-
-  // Slave side of the control port
-  `AKS_ASSERT_HANDSHAKE(b_hold_a, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
-  `AKS_ASSERT_NEVER(write_while_response_a, write_go && b_valid_q)
-  `AKS_ASSERT_NEVER(write_ready_while_held_a, (aw_ready_q && aw_held_q) || (w_ready_q && w_held_q))
-  `AKS_ASSERT_KNOWN(axil_valid_known_a, {s_axil_bvalid_o, s_axil_rvalid_o, irq_o})
-  `AKS_ASSERT_KNOWN(axil_ready_known_a, {s_axil_awready_o, s_axil_wready_o, s_axil_arready_o})
+  `AKS_ASSERT_KNOWN(outputs_known_a, {irq_o, enable_o, cmd_valid_o, st_room_o})
 
   // Command and status FIFOs
   `AKS_ASSERT_NEVER(cmd_overflow_a, cmd_push && !cmd_push_ready)

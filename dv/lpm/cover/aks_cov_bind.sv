@@ -76,8 +76,8 @@ bind aks_ctrl_status aks_cov_ctrl_status u_cov_ctrl_status (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .write_go_i      (write_go),
-    .write_addr_i    (aw_addr_q),
-    .write_strb_i    (w_strb_q),
+    .write_addr_i    (write_addr),
+    .write_strb_i    (write_strb),
     .cmd_push_ready_i(cmd_push_ready),
     .bresp_i         (s_axil_bresp_o),
     .st_push_ready_i (st_push_ready)

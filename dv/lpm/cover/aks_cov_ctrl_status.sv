@@ -18,7 +18,7 @@ module aks_cov_ctrl_status
 
   logic push_refused_q;
 
-  // The write is decoded and answered in the cycle after both halves are held
+  // The response of a write shows in the cycle after its decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       push_refused_q <= 1'b0;
