@@ -27,6 +27,8 @@ A block's settings are read from dv/BLOCK/mutants/draw.toml:
   sources  = ["rtl/ecmp/aks_ecmp.f"]      file lists (.f) or globs
   excluded = ["*_pkg.sv", "aks_ecmp.sv"]  file names never drawn
   control  = ["member", "bucket"]         extra control-name patterns
+  skip_checkers = false                   also draw assertion-only code
+                                          (default true)
 
 A block without the file gets one with these defaults at its first draw:
 the first letter of the block, every file list in rtl/BLOCK, the packages
@@ -67,11 +69,13 @@ def code_of(text):
     return text.split("//", 1)[0].rstrip()
 
 
-def hidden_lines(lines):
-    """Lines of assertions, of the macro-only build and of functions."""
+def hidden_lines(lines, skip_checkers):
+    """Lines of assertions and assertion-only code, of the macro-only build
+    and of functions."""
     hidden = set()
     depth = 0
     macro = False
+    checker = 0
     generate = 0
     function = False
     for number, text in enumerate(lines, start=1):
@@ -80,6 +84,16 @@ def hidden_lines(lines):
             hidden.add(number)
             if re.search(r"`(else|endif)\b", code):
                 macro = False
+            continue
+        # Code under `ifndef AKS_ASSERT_OFF is not synthesized, so a fault in
+        # it is no fault of the design
+        if checker > 0:
+            hidden.add(number)
+            checker += len(re.findall(r"`ifn?def\b", code)) - len(re.findall(r"`endif\b", code))
+            continue
+        if skip_checkers and re.search(r"`ifndef\s+AKS_ASSERT_OFF", code):
+            checker = 1
+            hidden.add(number)
             continue
         if re.search(r"`ifdef\s+AKS_ASAP7_MACROS", code):
             macro = True
@@ -269,7 +283,7 @@ def candidates(root, settings, taken):
     pool = {"control": [], "data": []}
     for path in unit_files(root, settings):
         lines = path.read_text().splitlines()
-        hidden = hidden_lines(lines)
+        hidden = hidden_lines(lines, settings.get("skip_checkers", True))
         stripped = [code_of(text).strip() for text in lines]
         relative = path.relative_to(root).as_posix()
         for number, text in enumerate(lines, start=1):
