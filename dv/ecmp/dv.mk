@@ -14,14 +14,17 @@ ECMP_KNOWN  := $(ECMP_DV)/known_issues.txt
 # ----------------------------------------------------------------------------
 # Test builds: GROUP_COUNT and BUCKET_COUNT
 # ----------------------------------------------------------------------------
-# ecmp is the shipped size, ecmp1k the smallest and ecmp4k the size at
-# which one region can span every bucket
+# ecmp is the shipped size, ecmp1k the smallest, ecmp4k the size at which
+# one region can span every bucket, and ecmpg4k has more groups than
+# buckets, so the last sweep steps clear descriptors alone
 ecmp_groups_ecmp     := 1024
 ecmp_buckets_ecmp   := 8192
 ecmp_groups_ecmp1k  := 64
 ecmp_buckets_ecmp1k := 1024
 ecmp_groups_ecmp4k  := 256
 ecmp_buckets_ecmp4k := 4096
+ecmp_groups_ecmpg4k  := 4096
+ecmp_buckets_ecmpg4k := 1024
 
 ecmp_define = +define+AKS_TB_GROUP_COUNT=$(ecmp_groups_$(1)) \
   +define+AKS_TB_BUCKET_COUNT=$(ecmp_buckets_$(1))
@@ -84,7 +87,11 @@ ECMP_TESTS := \
   ecmp1k:random_init:24:verilator \
   ecmp1k:reset_traffic:2:sim \
   ecmp1k:reset_first_cycle:2:sim \
-  ecmp4k:reset_first_cycle:3:sim
+  ecmp4k:reset_first_cycle:3:sim \
+  ecmpg4k:smoke:1:sim \
+  ecmpg4k:group_bounds:4:sim \
+  ecmpg4k:reset_first_cycle:4:sim \
+  ecmpg4k:random_traffic:18:sim
 
 # Unit testbenches: unit_NAME runs tb_aks_ecmp_NAME from dv/ecmp/unit/NAME
 ECMP_UNIT_TESTS := \
