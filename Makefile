@@ -24,7 +24,7 @@ BLOCKS := lpm acl ecmp
 # Blocks whose coverage, proofs and mutants have joined CI
 COVERAGE_BLOCKS := lpm acl ecmp
 FORMAL_BLOCKS   := lpm acl
-MUTANT_BLOCKS   := lpm acl
+MUTANT_BLOCKS   := lpm acl ecmp
 BUILDS :=
 
 # Builds whose layout, equivalence checks and gate-level runs are set up
