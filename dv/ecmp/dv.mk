@@ -173,7 +173,8 @@ test-runs-ecmp: $(ECMP_RC_FILES)
 	@mkdir -p $(ECMP_DV_OUT)
 	@printf '%s\n' $(ECMP_SELECTED) $(ECMP_UNIT_SELECTED) > $(ECMP_DV_OUT)/tests.txt
 
-test-checks-ecmp:
+# The RTL of the macro build, with the macro models
+test-checks-ecmp: $(addprefix macro-test-,$(ECMP_BUILDS))
 
 test-ecmp: test-runs-ecmp test-checks-ecmp
 	@python3 $(DV_SUMMARY) $(test_summary_ecmp)

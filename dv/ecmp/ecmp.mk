@@ -13,6 +13,8 @@ ECMP_OUT := $(BUILD)/ecmp
 ECMP_BUILDS := ecmp
 BUILDS      += $(ECMP_BUILDS)
 
+SIGNOFF_BUILDS += $(ECMP_BUILDS)
+
 build_block_ecmp := ecmp
 build_top_ecmp   := aks_ecmp
 build_files_ecmp := rtl/ecmp/aks_ecmp.f
@@ -21,10 +23,11 @@ build_sdc_ecmp   := syn/aks_ecmp.sdc
 lint_waivers_ecmp := rtl/ecmp/lint/waivers.vlt
 
 # ----------------------------------------------------------------------------
-# Tests
+# Tests and gate-level runs
 # ----------------------------------------------------------------------------
 include dv/ecmp/dv.mk
 include dv/ecmp/coverage.mk
+include dv/ecmp/gls/gls.mk
 
 # ----------------------------------------------------------------------------
 # Mutants, each on a copy of the RTL against its test
