@@ -59,7 +59,7 @@ Control and status   aks_acl_ctrl, aks_acl_regs        AXI4-Lite slave, staging 
 ===================  ================================  =============================================
 
 The shared primitives come from rtl/common: aks_fifo, aks_ram_1rw,
-aks_ram_1r1w, aks_reset_sync, aks_clock_gate and the assertion macros. Four
+aks_ram_1r1w, aks_reset_sync, aks_clock_gate and the assertion macros. Five
 more hold whole parts of the units above, and other blocks use them too:
 
 * aks_bubble_intake holds the intake's key handshake, result credits and
@@ -70,6 +70,7 @@ more hold whole parts of the units above, and other blocks use them too:
 * aks_axil_slave holds the five AXI4-Lite channels of the control port and
   gives aks_acl_ctrl one write strobe and aks_acl_regs one read strobe per
   access.
+* aks_code_count holds the STATUS_CODE counters of aks_acl_regs.
 
 Types, widths, the register map and the derived pipeline sizes come from
 aks_acl_pkg.

@@ -70,6 +70,7 @@ aks_ram_1r1w       One-read one-write RAM wrapper, flops or register-file macros
 aks_ram_1rw        Single-port RAM wrapper, flops or SRAM macros
 aks_reset_sync     Two-stage reset synchronizer
 aks_axil_slave     AXI4-Lite slave channels with one write and one read strobe
+aks_code_count     Wrapping event counters, one per status code
 =================  ===========================================================
 
 The RAM wrappers hold a behavioural flop array. With AKS_ASAP7_MACROS

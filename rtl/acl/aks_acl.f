@@ -6,6 +6,7 @@ ${AKS_ROOT}/rtl/common/aks_axil_slave.sv
 ${AKS_ROOT}/rtl/common/aks_bubble_intake.sv
 ${AKS_ROOT}/rtl/common/aks_cmd_queue.sv
 ${AKS_ROOT}/rtl/common/aks_status_fifo.sv
+${AKS_ROOT}/rtl/common/aks_code_count.sv
 ${AKS_ROOT}/rtl/common/aks_ram_1r1w.sv
 ${AKS_ROOT}/rtl/common/aks_ram_1rw.sv
 ${AKS_ROOT}/rtl/common/aks_clock_gate.sv

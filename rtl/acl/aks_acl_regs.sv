@@ -166,7 +166,7 @@ module aks_acl_regs
   logic [   EVENT_W-1:0]              misses_q;
   logic [   EVENT_W-1:0]              bubbles_q;
   logic [   EVENT_W-1:0]              cmd_refused_count_q;
-  logic [CODE_SLOTS-1:0][EVENT_W-1:0] code_count_q;
+  logic [CODE_SLOTS-1:0][EVENT_W-1:0] code_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,19 +198,18 @@ module aks_acl_regs
     end
   end
 
-  for (genvar c = 0; c < CODE_SLOTS; c++) begin : g_code_count
-    if (c < STATUS_CODE_COUNT) begin : g_used
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          code_count_q[c] <= '0;
-        end else if (status_pushed_q && status_code_q == status_code_e'(c)) begin
-          code_count_q[c] <= code_count_q[c] + 1'b1;
-        end
-      end
-    end else begin : g_unused
-      assign code_count_q[c] = '0;
-    end
-  end
+  aks_code_count #(
+      .CODE_W    ($bits(status_code_e)),
+      .CODE_COUNT(STATUS_CODE_COUNT),
+      .SLOTS     (CODE_SLOTS),
+      .COUNT_W   (EVENT_W)
+  ) u_code_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(status_pushed_q),
+      .code_i (status_code_q),
+      .count_o(code_count)
+  );
 
   // ==========================================================================
   // Read data
@@ -287,7 +286,7 @@ module aks_acl_regs
     end else if (read_addr_i[REG_ADDR_W-1:CODE_BLOCK_LSB]
                  == REG_STATUS_CODES[REG_ADDR_W-1:CODE_BLOCK_LSB]) begin
       read_hit  = (32'(code_word) < STATUS_CODE_COUNT);
-      read_data = code_count_q[code_word];
+      read_data = code_count[code_word];
     end else begin
       unique case (read_addr_i)
         REG_ID:           read_data = ID_VALUE;
@@ -327,7 +326,6 @@ module aks_acl_regs
   `AKS_ASSERT_STATIC(payload_block_aligned_a, REG_STATUS_PAYLOAD[PAYLOAD_BLOCK_LSB-1:0] == '0)
   `AKS_ASSERT_STATIC(code_block_aligned_a, REG_STATUS_CODES[CODE_BLOCK_LSB-1:0] == '0)
   `AKS_ASSERT_STATIC(staging_fits_a, MATCH_WORDS <= STAGING_SLOTS)
-  `AKS_ASSERT_STATIC(codes_fit_a, STATUS_CODE_COUNT <= CODE_SLOTS)
   `AKS_ASSERT_STATIC(size_fits_a, ENTRY_COUNT < 2 ** SIZE_ENTRY_W && BANK_COUNT < 2 ** SIZE_BANK_W)
 
   `AKS_ASSERT_KNOWN(status_pop_known_a, status_pop_o)

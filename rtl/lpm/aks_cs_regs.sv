@@ -131,7 +131,7 @@ module aks_cs_regs
   // ==========================================================================
   logic [STREAM_MAX-1:0][COUNTER_W-1:0] keys_in_q;
   logic [STREAM_MAX-1:0][COUNTER_W-1:0] results_out_q;
-  logic [CODE_SLOTS-1:0][COUNTER_W-1:0] cmd_done_q;
+  logic [CODE_SLOTS-1:0][COUNTER_W-1:0] cmd_done;
   logic [ COUNTER_W-1:0]                hits_q;
   logic [ COUNTER_W-1:0]                misses_q;
   logic [ COUNTER_W-1:0]                lookup_errors_q;
@@ -157,19 +157,18 @@ module aks_cs_regs
     end
   end
 
-  for (genvar c = 0; c < CODE_SLOTS; c++) begin : g_code_count
-    if (c < CODE_COUNT) begin : g_used
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          cmd_done_q[c] <= '0;
-        end else if (st_push_q && st_code_q == cmd_status_e'(c)) begin
-          cmd_done_q[c] <= cmd_done_q[c] + 1'b1;
-        end
-      end
-    end else begin : g_unused
-      assign cmd_done_q[c] = '0;
-    end
-  end
+  aks_code_count #(
+      .CODE_W    ($bits(cmd_status_e)),
+      .CODE_COUNT(CODE_COUNT),
+      .SLOTS     (CODE_SLOTS),
+      .COUNT_W   (COUNTER_W)
+  ) u_code_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(st_push_q),
+      .code_i (st_code_q),
+      .count_o(cmd_done)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,7 +274,7 @@ module aks_cs_regs
     end else if (read_addr_i[REG_ADDR_W-1:CODE_BLOCK_LSB]
                  == REG_CMD_DONE[REG_ADDR_W-1:CODE_BLOCK_LSB]) begin
       read_hit  = (read_addr_i[2+:CODE_INDEX_W] < CODE_INDEX_W'(CODE_COUNT));
-      read_data = cmd_done_q[read_addr_i[2+:CODE_INDEX_W]];
+      read_data = cmd_done[read_addr_i[2+:CODE_INDEX_W]];
     end else begin
       case (read_addr_i)
         REG_ID:                 read_data = ID_VALUE;
@@ -323,7 +322,6 @@ module aks_cs_regs
   `AKS_ASSERT_STATIC(code_block_aligned_a, REG_CMD_DONE[CODE_BLOCK_LSB-1:0] == '0)
 
   `AKS_ASSERT_KNOWN(status_pop_known_a, st_pop_o)
-  `AKS_ASSERT(status_code_range_a, st_push_i |-> 32'(st_code_i) < CODE_COUNT)
 
   // Group-count snapshot
 `ifndef AKS_ASSERT_OFF

@@ -4,6 +4,7 @@ ${AKS_ROOT}/rtl/lpm/aks_rw_pkg.sv
 ${AKS_ROOT}/rtl/common/aks_reset_sync.sv
 ${AKS_ROOT}/rtl/common/aks_fifo.sv
 ${AKS_ROOT}/rtl/common/aks_axil_slave.sv
+${AKS_ROOT}/rtl/common/aks_code_count.sv
 ${AKS_ROOT}/rtl/common/aks_reg_slice.sv
 ${AKS_ROOT}/rtl/common/aks_rr_arb.sv
 ${AKS_ROOT}/rtl/common/aks_find_first.sv

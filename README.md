@@ -16,7 +16,7 @@ The table below lists the blocks.
 
 | Path              | Contents |
 |-------------------|----------|
-| `rtl/common/`     | Primitives of every block: FIFO, register slice, round-robin arbiter, find-first, RAM wrappers, reset synchronizer, clock-gate wrapper, AXI4-Lite slave, bubble intake, command queue, status FIFO and assertion macros, and the lint waivers that apply to every block |
+| `rtl/common/`     | Primitives of every block: FIFO, register slice, round-robin arbiter, find-first, RAM wrappers, reset synchronizer, clock-gate wrapper, AXI4-Lite slave, bubble intake, command queue, status FIFO, status-code counters and assertion macros, and the lint waivers that apply to every block |
 | `rtl/lpm/`        | Aksu-LPM units, packages, tops, file lists (`aks_lpm_single.f`, `aks_lpm_vrf.f`) and lint waivers |
 | `rtl/acl/`        | Aksu-ACL units, package, top and file list (`aks_acl.f`) |
 | `dv/common/`      | Bus-functional models of the blocks' ports (stream source, stream sink with backpressure, AXI4-Lite host), behavioural RAM macro models, test settings, the test and coverage summaries, and the mutant draw and run scripts (dv/common/mutants.rst) |
