@@ -8,6 +8,7 @@ ${AKS_ROOT}/rtl/common/aks_axil_slave.sv
 ${AKS_ROOT}/rtl/common/aks_bubble_intake.sv
 ${AKS_ROOT}/rtl/common/aks_cmd_queue.sv
 ${AKS_ROOT}/rtl/common/aks_status_fifo.sv
+${AKS_ROOT}/rtl/common/aks_code_count.sv
 ${AKS_ROOT}/rtl/ecmp/aks_ecmp_intake.sv
 ${AKS_ROOT}/rtl/ecmp/aks_ecmp_hash.sv
 ${AKS_ROOT}/rtl/ecmp/aks_ecmp_group.sv

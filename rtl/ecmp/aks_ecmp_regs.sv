@@ -78,6 +78,7 @@ module aks_ecmp_regs
   // The status code counters are decoded as one aligned block of words
   localparam int unsigned WORD_LSB = 2;
   localparam int unsigned CODE_SLOT_W = $clog2(STATUS_CODE_COUNT);
+  localparam int unsigned CODE_SLOTS = 2 ** CODE_SLOT_W;
   localparam int unsigned CODE_BLOCK_LSB = WORD_LSB + CODE_SLOT_W;
 
   // ==========================================================================
@@ -159,7 +160,7 @@ module aks_ecmp_regs
   logic [EVENT_W-1:0] no_bucket_q;
   logic [EVENT_W-1:0] bubbles_q;
   logic [EVENT_W-1:0] refused_q;
-  logic [STATUS_CODE_COUNT-1:0][EVENT_W-1:0] code_count_q;
+  logic [CODE_SLOTS-1:0][EVENT_W-1:0] code_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,15 +192,18 @@ module aks_ecmp_regs
     end
   end
 
-  for (genvar c = 0; c < STATUS_CODE_COUNT; c++) begin : g_code_count
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        code_count_q[c] <= '0;
-      end else if (status_pushed_q && status_code_q == status_code_e'(c)) begin
-        code_count_q[c] <= code_count_q[c] + 1'b1;
-      end
-    end
-  end
+  aks_code_count #(
+      .CODE_W    ($bits(status_code_e)),
+      .CODE_COUNT(STATUS_CODE_COUNT),
+      .SLOTS     (CODE_SLOTS),
+      .COUNT_W   (EVENT_W)
+  ) u_code_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(status_pushed_q),
+      .code_i (status_code_q),
+      .count_o(code_count)
+  );
 
   // ==========================================================================
   // Read data
@@ -259,7 +263,7 @@ module aks_ecmp_regs
     code_hit  = 1'b0;
     for (int c = 0; c < STATUS_CODE_COUNT; c++) begin
       if (code_slot == CODE_SLOT_W'(c)) begin
-        code_word = code_count_q[c];
+        code_word = code_count[c];
         code_hit  = 1'b1;
       end
     end
@@ -347,7 +351,7 @@ module aks_ecmp_regs
   `AKS_ASSERT(refused_step_a, cmd_refused_q |=> refused_q == $past(refused_q) + 1'b1)
   `AKS_ASSERT(refused_hold_a, !cmd_refused_q |=> $stable(refused_q))
   `AKS_ASSERT(outcome_hold_a, !result_sent_q |=> $stable({no_group_q, no_bucket_q}))
-  `AKS_ASSERT(codes_hold_a, !status_pushed_q |=> $stable(code_count_q))
+  `AKS_ASSERT(codes_hold_a, !status_pushed_q |=> $stable(code_count))
 
   // The engine reports idle only with its command FIFO empty
   `AKS_ASSERT(idle_fifo_empty_a, update_idle_i |-> cmd_level_i == '0)
