@@ -11,6 +11,7 @@ The table below lists the blocks.
 |----------|-------------------------------------------------------------------------------|----------------|
 | Aksu-LPM | IPv4 longest-prefix match at one lookup per clock, with hitless route updates | Release 1.0    |
 | Aksu-ACL | Multi-field ACL classifier with hitless rule update                           | Release 1.0    |
+| Aksu-ECMP | Weighted ECMP resolver with consistent hashing and hitless member changes    | Release 1.0    |
 
 ## Repository layout
 
@@ -19,12 +20,15 @@ The table below lists the blocks.
 | `rtl/common/`     | Primitives of every block: FIFO, register slice, round-robin arbiter, find-first, RAM wrappers, reset synchronizer, clock-gate wrapper, AXI4-Lite slave, bubble intake, command queue, status FIFO, status-code counters and assertion macros, and the lint waivers that apply to every block |
 | `rtl/lpm/`        | Aksu-LPM units, packages, tops, file lists (`aks_lpm_single.f`, `aks_lpm_vrf.f`) and lint waivers |
 | `rtl/acl/`        | Aksu-ACL units, package, top and file list (`aks_acl.f`) |
+| `rtl/ecmp/`       | Aksu-ECMP units, package, top, file list (`aks_ecmp.f`) and lint waivers |
 | `dv/common/`      | Bus-functional models of the blocks' ports (stream source, stream sink with backpressure, AXI4-Lite host), behavioural RAM macro models, test settings, the test and coverage summaries, and the mutant draw and run scripts (dv/common/mutants.rst) |
 | `dv/lpm/`         | Aksu-LPM testbench, tests, unit testbenches, cover points, proofs, gate-level runs, Murphi models, mutants, coverage waivers and known issues |
 | `dv/acl/`         | Aksu-ACL testbench, tests, unit testbenches of the hit counters and the priority resolver, cover points, proofs, gate-level runs, mutants, coverage waivers and known issues |
+| `dv/ecmp/`        | Aksu-ECMP testbench, tests, unit testbenches of the flow hash and the activity unit, cover points, proofs, gate-level runs, mutants, coverage waivers and known issues |
 | `dv/tests/cases/` | Test inputs written for the blocks |
 | `doc/lpm/`        | Aksu-LPM interface specification, design description and design review |
 | `doc/acl/`        | Aksu-ACL interface specification, design description and design review |
+| `doc/ecmp/`       | Aksu-ECMP interface specification, design description and design review |
 | `sw/`             | Register headers |
 | `syn/`            | Constraints of each block, and the layout configuration with its hooks |
 | `tools/`          | Make includes and scripts of the synthesis, layout, simulation and equivalence tools |
@@ -46,15 +50,16 @@ block (`make lint-lpm`, `make test-lpm` and so on run one block alone).
 | Target          | What it does |
 |-----------------|--------------|
 | `make lint`     | Verilator -Wall and slang on each shipped build, waivers with their reasons in rtl/common/lint/waivers.vlt and in each block's lint folder (rtl/lpm/lint/waivers.vlt) |
-| `make test`     | The unit testbenches and every top-level test of each build in the simulator and in Verilator, with assertions on; one line per test of every block and a final line `N passed, N failed`. For Aksu-LPM these are the unit testbenches of the completion buffer and the range-write engine and the top-level tests of both builds, and static_group also runs on the RTL of the macro build with the behavioural macro models of dv/common/gls. For Aksu-ACL these are the unit testbenches of the hit counters and the priority resolver, and the top-level tests at 512 entries in both simulators and at 64, 128, 256 and 1,024 entries and one and eight banks in the simulator, and all_match and random_rules also run on the RTL of the macro build with the macro models and the platform's clock-gate cell model |
+| `make test`     | The unit testbenches and every top-level test of each build in the simulator and in Verilator, with assertions on; one line per test of every block and a final line `N passed, N failed`. For Aksu-LPM these are the unit testbenches of the completion buffer and the range-write engine and the top-level tests of both builds, and static_group also runs on the RTL of the macro build with the behavioural macro models of dv/common/gls. For Aksu-ACL these are the unit testbenches of the hit counters and the priority resolver, and the top-level tests at 512 entries in both simulators and at 64, 128, 256 and 1,024 entries and one and eight banks in the simulator, and all_match and random_rules also run on the RTL of the macro build with the macro models and the platform's clock-gate cell model. For Aksu-ECMP these are the unit testbenches of the flow hash and the activity unit, and the top-level tests at the shipped size in both simulators and at 64 groups and 1,024 buckets, 256 groups and 4,096 buckets, and 4,096 groups and 1,024 buckets in the simulator (random_traffic and random_init also in Verilator at the smallest size), and smoke and region_switch also run on the RTL of the macro build with the macro models |
 | `make elab`     | The synthesis tool's check for latches, combinational loops and undriven or multiply driven nets |
-| `make coverage` | Line and branch coverage in Verilator over a set of tests, against 90%, with the test plan's cover points; exclusions and their reasons are in each block's waivers (dv/lpm/coverage_waivers, dv/acl/coverage_waivers) |
-| `make formal`   | SymbiYosys proofs at small sizes and the same properties as assertions in the simulator. For Aksu-LPM these cover the FIFO, register slice, ID pool, arbiter, quarantine order and retirement, group ownership and counts, range exclusivity, completion order and read-ID lifetime (dv/lpm/formal/README.rst). For Aksu-ACL they cover the hit counters against a plain counter array, the priority resolver against a linear search, the clock-gate model, and the bubble order, result flow and status order of the units wired together (dv/acl/formal/README.rst) |
-| `make mutants`  | Each block's 30 mutants, each on a copy of the RTL against its test, by dv/common/mutants.sh (dv/lpm/mutants/ and dv/acl/mutants/, each with its table, draw settings and README). The tables are drawn by dv/common/mutants_draw.py, and both scripts are described in dv/common/mutants.rst |
+| `make coverage` | Line and branch coverage in Verilator over a set of tests, against 90%, with the test plan's cover points; exclusions and their reasons are in each block's waivers (dv/lpm/coverage_waivers, dv/acl/coverage_waivers, dv/ecmp/coverage_waivers) |
+| `make formal`   | SymbiYosys proofs at small sizes and the same properties as assertions in the simulator. For Aksu-LPM these cover the FIFO, register slice, ID pool, arbiter, quarantine order and retirement, group ownership and counts, range exclusivity, completion order and read-ID lifetime (dv/lpm/formal/README.rst). For Aksu-ACL they cover the hit counters against a plain counter array, the priority resolver against a linear search, the clock-gate model, and the bubble order, result flow and status order of the units wired together (dv/acl/formal/README.rst). For Aksu-ECMP they cover the activity unit against a plain bit array, the bubble order, request and result flow, status order and the offset formula (dv/ecmp/formal/README.rst) |
+| `make mutants`  | Each block's 30 mutants, each on a copy of the RTL against its test, by dv/common/mutants.sh (dv/lpm/mutants/, dv/acl/mutants/ and dv/ecmp/mutants/, each with its table, draw settings and README). The tables are drawn by dv/common/mutants_draw.py, and both scripts are described in dv/common/mutants.rst |
 
 A failing test that is on its block's known-issues list
 ([dv/lpm/known_issues.txt](dv/lpm/known_issues.txt),
-[dv/acl/known_issues.txt](dv/acl/known_issues.txt)) is reported but does not
+[dv/acl/known_issues.txt](dv/acl/known_issues.txt),
+[dv/ecmp/known_issues.txt](dv/ecmp/known_issues.txt)) is reported but does not
 fail the run. Results go to `build/<block>/`, or below the folder that `BUILD`
 names.
 
@@ -63,7 +68,7 @@ Targets outside CI:
 | Target                | What it does |
 |-----------------------|--------------|
 | `make synth`          | Synthesis of every top at full size on ASAP7, with a summary of slack, worst paths, cells, area and macros |
-| `make pnr`            | Release sign-off of the Aksu-LPM tops and of aks_acl at 512 entries, each at full size: synthesis, placement and routing under OpenROAD-flow-scripts on ASAP7 from one configuration (syn/layout.mk) and the block's synthesis SDC, a check of the layout reports (syn/layout_check.py), the equivalence checker on each routed netlist against its RTL, and one top-level test (static_group for Aksu-LPM, all_match for Aksu-ACL) and a reset from X on each synthesized netlist in the simulator |
+| `make pnr`            | Release sign-off of the Aksu-LPM tops, of aks_acl at 512 entries and of aks_ecmp, each at full size: synthesis, placement and routing under OpenROAD-flow-scripts on ASAP7 from one configuration (syn/layout.mk) and the block's synthesis SDC, a check of the layout reports (syn/layout_check.py), the equivalence checker on each routed netlist against its RTL, and one top-level test (static_group for Aksu-LPM, all_match for Aksu-ACL, smoke for Aksu-ECMP) and a reset from X on each synthesized netlist in the simulator. One build alone is signed off with `make layout-BUILD equiv-routed-BUILD gate-test-BUILD gate-reset-BUILD` (builds single, vrf, acl512 and ecmp) |
 | `make equiv-synth`    | The equivalence checker on each synthesized netlist against its RTL |
 | `make exhaustion-full`| Aksu-LPM group exhaustion at the full 65,536 groups (about 9.6 million cycles) |
 | `make model`          | The Murphi models of the Aksu-LPM update protocol (needs the rumur package) |
@@ -306,3 +311,120 @@ Open items are listed, one line each with its reason, in
 [dv/acl/known_issues.txt](dv/acl/known_issues.txt). None of them is a known
 fault of the RTL. They state what the proofs, the macro models and the
 Verilator runs leave unchecked.
+
+## Aksu-ECMP
+
+Aksu-ECMP is a weighted equal-cost multipath resolver. For each packet of an
+ECMP group it hashes the flow fields, maps the hash onto the group's region
+of the bucket table and returns the next hop that the bucket holds, one
+request per clock at 320 MHz, with results in request order. Weights are
+bucket shares that the host writes. Member changes are hitless: every
+command is applied between two requests, a group can switch to a new region
+with one descriptor write, and a conditional bucket write moves a bucket
+only if no request has read it since its activity bit was cleared.
+
+### Block diagram
+
+```
+   request stream (128-bit TDATA, 32-bit TUSER)                          result stream (64 bit)
+         |                                                                          ^
+         v                                                                          |
+  +-------------+   +-------------+   +---------------+   +-----------+   +---------+------+
+  |   intake    |   |  flow hash  |   |  group stage  |   |  bucket   |   |  result stage  |
+  | I: credits, |-->| H: CRC-32C  |-->| H: descriptor |-->| B: bucket |-->| R: result,     |
+  |    bubbles, |   | S: seed mix |   | X: offset     |   |    RAM    |   |    FIFO        |
+  |    sweep    |   +-------------+   | Y: bucket     |   +-----^-----+   +--^-------+--+--+
+  +---^-----^---+                     +-------+-------+         | idle       |       |  |
+      |     |                                 |           +-----+------+     | row   |  |
+      |     |                                 +---------->|  activity  |-----+       |  |
+      |     |                                             | Y to R,    |             |  |
+      |     |          credit return                      | forwarding |             |  |
+      |     +---------------------------------------------+------------+-------------+  |
+      | bubbles                                                                         |
+  +---+------------+        done, ACTIVE and payload                                    |
+  | command engine |<-------------------------------------------------------------------+
+  +---+------------+
+      | statuses
+  +---+--------------+
+  | control/status   |<== AXI4-Lite
+  +------------------+==> irq_o
+```
+
+### Build
+
+The top, aks_ecmp, has the parameters GROUP_COUNT (64 to 4,096, power of
+two, 1,024 in the shipped build) and BUCKET_COUNT (1,024 to 16,384, power of
+two, 8,192 shipped). A region holds 1 to 4,096 buckets. The ports, formats,
+the hash, commands, registers, ordering rules, error outcomes and the host
+procedures are specified in [doc/ecmp/interface.rst](doc/ecmp/interface.rst),
+the pipeline and its budgets are described in
+[doc/ecmp/design.rst](doc/ecmp/design.rst), and the design review's findings
+with their covering tests are in
+[doc/ecmp/design_review.rst](doc/ecmp/design_review.rst). Software sees the
+block through [sw/aks_ecmp_regs.h](sw/aks_ecmp_regs.h). The BUILD register
+reads version 0x0100, release 1.0.
+
+### Features
+
+- CRC-32C over the five flow fields in network byte order, with one enable
+  per field and both ports zeroed for fragments, then a seeded non-linear
+  mix, ((crc XOR seed) x 0x9E3779B1) mod 2^32, whose top 16 bits are the
+  hash.
+- Group descriptors (valid, base, size of 1 to 4,096) and buckets (valid,
+  24-bit next hop) in single-port RAM macros; the bucket is base +
+  ((hash x size) >> 16), with no divide, and results carry OK, NO_GROUP or
+  NO_BUCKET.
+- An activity bit per bucket, set by every request with a valid group, in a
+  register file read and written with forwarding from the three writes a
+  read cannot see.
+- Commands WRITE_GROUP, WRITE_BUCKET, WRITE_BUCKET_IF_IDLE, READ_ACTIVITY
+  (with a 64-bit clear mask) and SET_HASH, each carried by a bubble that
+  writes every piece of state in the stage that reads it. Bubbles take idle
+  cycles, or are forced after UPDATE_WAIT cycles (1 to 32).
+- A 4-entry command FIFO, a 16-entry status FIFO with a 64-bit payload and a
+  status credit for every issued command, counters and an interrupt.
+- A sweep after reset that clears every descriptor, bucket and activity row.
+- Built on the shared AXI4-Lite slave, bubble intake, command queue, status
+  FIFO and status-code counters of rtl/common, which Aksu-ACL also uses.
+
+### Measured results
+
+The table below gives the figures against the specification's targets, with
+the make target that measured each. Where two figures are given for a test,
+they are from the simulator and from Verilator.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Requests accepted per cycle, 100,000 requests, result stream always ready, no commands | 1.0 | 1.0000 | `make test` (throughput) |
+| The same with a WRITE_BUCKET and a WRITE_BUCKET_IF_IDLE every 400 cycles each, a READ_ACTIVITY every 1,000 and a WRITE_GROUP every 2,000 | 0.99 | 0.9935 | `make test` (throughput_commands) |
+| Request handshake to result valid, result stream ready, cycles | 16 | 8 | `make test` (latency) |
+| COMMAND write to its status, bursts of four at UPDATE_WAIT 1 to 32, worst, cycles | 64 | 44 | `make test` (command_latency) |
+| Weight accuracy, 1,000 buckets with weights 1, 2, 3, 4, 100,000 flows, worst member's distance from its weight share | 1 point | 0.107 / 0.232 points | `make test` (weight_accuracy) |
+| Seed independence, groups of 2 and 4 members, 20,000 flows, seeds 0x1234ABCD and 0x9E3779B9, worst distance from an even split | 5 points | 2.071 / 2.097 points | `make test` (seed_independence) |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate | 0 ps | +1028.4 ps | `make synth` |
+| Standard cells, registers, area after synthesis | | 21,988 cells, 6,255 registers, 18,621 µm² | `make synth` |
+| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner | 0 ps | +1364.5 / +2010.1 ps | `make pnr` |
+| Worst hold slack after routing, slow (WC) / fast (BC) corner | 0 ps | +60.6 / +19.1 ps | `make pnr` |
+| Unrouted nets and router DRC violations | 0 | 0 and 0 | `make pnr` |
+| Standard cells and their area after routing | | 25,163 cells, 3,848 µm² | `make pnr` |
+| Macros | | 4 fakeram7_2048x39, 4 fakeram7_256x32, 1 fakeregfile_128x64 (15,233 µm²) | `make pnr` |
+| Core utilization, routed wire length | | 45.8%, 0.13 m | `make pnr` |
+| Routed netlist equal to the RTL | proof | equivalent | `make pnr` |
+| smoke and reset from X on the synthesized netlist | pass | pass / pass | `make pnr` |
+| Line / branch coverage of the RTL | 90% | 100% / 100% | `make coverage` |
+| Test-plan cover points hit | 26 of 26 | 26 of 26 | `make coverage` |
+| Mutants killed, of 30 | 28, at most two waived | 30 killed | `make mutants` |
+
+The command latency is measured to the CMD_LEVEL read that first shows the
+status, so it can exceed the true figure by the length of one read. The
+block is laid out whole at the shipped size, 25,163 cells after routing.
+The sign-off figures are from `make layout-ecmp equiv-routed-ecmp
+equiv-synth-ecmp gate-test-ecmp gate-reset-ecmp`, the ECMP's part of
+`make pnr` and `make equiv-synth`, run on the released RTL.
+
+### Known issues
+
+Open items are listed, one line each with its reason, in
+[dv/ecmp/known_issues.txt](dv/ecmp/known_issues.txt). None of them is a
+known fault of the RTL. The seeded mix keeps two tiers apart only when their
+seeds differ in many bits, so the host must draw seeds at random.
