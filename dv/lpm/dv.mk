@@ -41,6 +41,8 @@ LPM_UPDATE_TESTS := \
   single:update_fill_overlap:146:sim \
   single:update_fill_aligned:147:sim \
   single:update_fill_contention:149:sim \
+  single:update_bound_fill:152:sim \
+  single:update_bound_reads:153:sim \
   single:update_group_queue_full:148:sim \
   single:update_random:119:sim \
   single:update_model_u1:120:sim \
@@ -73,6 +75,8 @@ LPM_UPDATE_TESTS := \
   vrf:update_fill_overlap:246:sim \
   vrf:update_fill_aligned:247:sim \
   vrf:update_fill_contention:249:sim \
+  vrf:update_bound_fill:252:sim \
+  vrf:update_bound_reads:253:sim \
   vrf:update_group_queue_full:248:sim \
   vrf:update_random:219:sim \
   vrf:update_model_u1:220:sim \
@@ -108,7 +112,11 @@ LPM_UPDATE_TESTS := \
   vrf:update_throughput:235:verilator \
   vrf:update_throughput_one:236:verilator \
   single:update_fill_contention:151:verilator \
-  vrf:update_fill_contention:251:verilator
+  vrf:update_fill_contention:251:verilator \
+  single:update_bound_fill:154:verilator \
+  single:update_bound_reads:155:verilator \
+  vrf:update_bound_fill:254:verilator \
+  vrf:update_bound_reads:255:verilator
 
 LPM_TESTS := \
   single:static_direct:1:sim \

@@ -2688,6 +2688,202 @@
     update_finish();
   endtask
 
+  // A first-level beat on the given port under the given first octet, one
+  // that no earlier call with the same counter returned
+  function automatic logic [31:0] bound_dest(logic [3:0] vrf, int unsigned octet, int unsigned port,
+                                             ref int unsigned next);
+    logic [31:0] dest;
+    do begin
+      dest = {8'(octet), 13'(next), 11'h0};
+      next++;
+    end while (update_port(update_table_beat(vrf, dest)) != port);
+    return dest;
+  endfunction
+
+  // Four group-creating adds, each in its own first-level beat. A burst of
+  // lookups is sent in which every fourth key, and so every fourth slot, falls
+  // in one completion-buffer bank. Those keys read first-level beats that all
+  // four ports answer in the same eight cycles, so each of their beats waits
+  // for the bank. In the first 24 rounds the read of e of one add is answered
+  // on its port right behind them, and the reads of e of the other three one
+  // to 24 cycles later, swept over the rounds, so that their fills start
+  // just ahead of the held add's fill. In the last eight rounds the reads of
+  // e of all four adds are held in this way, one on each port.
+  task automatic test_update_bound_fill();
+    localparam int unsigned HELD_BEATS = 8;
+    logic            [ 3:0] vrf;
+    logic            [31:0] dest;
+    logic            [31:0] prefix;
+    int unsigned            next_key;
+    int unsigned            next_add;
+    int unsigned            held_port;
+    int unsigned            held_position;
+    int unsigned            other;
+    longint unsigned        answer;
+    update_start();
+    set_full_rate();
+    mem_latency_mode = LATENCY_FIXED;
+    mem_latency_min = 100;
+    mem_latency_max = 100;
+    vrf = update_vrf(8);
+    u_update_monitor.clear_statistics();
+    u_update_monitor.latency_check = 1;
+
+    next_key = 0;
+    next_add = 0;
+    for (int round = 0; round < 32; round++) begin
+      held_port = round % PORT_COUNT;
+      held_position = (round / PORT_COUNT) % 4;
+      answer = cycle + 300;
+
+      // Lookup burst on one stream, so that slots follow the key order
+      for (int index = 0; index < 4 * HELD_BEATS * PORT_COUNT; index++) begin
+        if (index % 4 == 0) begin
+          dest = bound_dest(vrf, 40, (index / 4) % PORT_COUNT, next_key);
+          mem_read_due_once[update_table_beat(vrf, dest)] = answer + (index / 4) / PORT_COUNT;
+        end else begin
+          dest = bound_dest(vrf, 40, index % PORT_COUNT, next_key);
+        end
+        update_send(0, vrf, dest | 32'($urandom_range(2047)));
+      end
+      update_run(150);
+
+      // Held add and three others
+      other = 0;
+      for (int add = 0; add < 4; add++) begin
+        if (add == held_position) begin
+          prefix = bound_dest(vrf, 11, held_port, next_add) | 32'($urandom_range(2047));
+          mem_read_due_once[update_table_beat(vrf, prefix)] = answer + HELD_BEATS - 1;
+        end else if (round >= 24) begin
+          other++;
+          prefix = bound_dest(vrf, 11, (held_port + other) % PORT_COUNT, next_add) | 32'($urandom_range(2047));
+          mem_read_due_once[update_table_beat(vrf, prefix)] = answer + HELD_BEATS - 1 + (round % 2) * other;
+        end else begin
+          other++;
+          prefix = bound_dest(vrf, 11, (held_port + other) % PORT_COUNT, next_add) | 32'($urandom_range(2047));
+          mem_read_due_once[update_table_beat(vrf, prefix)] = answer + HELD_BEATS + round;
+        end
+        update_add(vrf, prefix, $urandom_range(25, 32));
+      end
+      u_host.wait_commands();
+      update_run(100);
+    end
+    u_update_monitor.report("bound fill");
+    print_publish_figure("update_bound_fill");
+    u_update_monitor.latency_check = 0;
+    update_finish();
+  endtask
+
+  // Lookups on one port keep its first-level and group queues busy, and the
+  // other three contexts run /24 adds and deletes over existing groups, whose
+  // group reads wait in that port's update queue and hold the shared read
+  // stage and update read slice behind them. A group-creating add whose read
+  // of e is on that port then finds the other contexts' reads ahead of it in
+  // the read arbiter, the read stage, the update read slice and the queue.
+  bit                bound_feed_on;
+  logic       [ 3:0] bound_vrf;
+  logic       [31:0] bound_group_keys [$];
+  logic       [31:0] bound_direct_keys[$];
+
+  task automatic bound_feed();
+    forever begin
+      @(posedge clk);
+      if (!bound_feed_on) continue;
+      while (key_queue[0].size() < 48) begin
+        if ($urandom_range(3) != 0) begin
+          update_send(0, bound_vrf, bound_group_keys[$urandom_range(bound_group_keys.size()-1)]);
+        end else begin
+          update_send(0, bound_vrf, bound_direct_keys[$urandom_range(bound_direct_keys.size()-1)] |
+                      32'($urandom_range(2047)));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_update_bound_reads();
+    localparam int unsigned BUSY_PORT = 2;
+    logic            [ 3:0] vrf;
+    logic            [31:0] dest;
+    logic            [31:0] slash24;
+    logic            [31:0] prefix;
+    logic            [31:0] ranges     [3];
+    int                     group;
+    int unsigned            next_beat;
+    int unsigned            next_add;
+    int unsigned            chosen;
+    update_start();
+    set_full_rate();
+    mem_latency_mode = LATENCY_FIXED;
+    mem_latency_min = 40;
+    mem_latency_max = 40;
+    vrf = update_vrf(9);
+
+    // Sixteen groups under two first-level beats of the busy port
+    next_beat = 0;
+    for (int beat = 0; beat < 2; beat++) begin
+      dest = bound_dest(vrf, 12, BUSY_PORT, next_beat);
+      for (int index = 0; index < 8; index++) update_add(vrf, dest | 32'(index << 8) | 32'd128, 25);
+    end
+    for (int index = 0; index < 32; index++) update_add(vrf, ip(15, index, 0, 128), 25);
+    u_host.wait_commands();
+
+    // Range groups whose beat 0 is on the busy port, so that the three
+    // contexts' group reads reach that port in the same cycles
+    chosen = 0;
+    for (int index = 0; index < 32 && chosen < 3; index++) begin
+      group = update_group_of(vrf, ip(15, index, 0, 0));
+      if (group >= 0 && update_port(update_group_beat(group, 8'd0)) == BUSY_PORT) begin
+        ranges[chosen] = ip(15, index, 0, 0);
+        chosen++;
+      end
+    end
+    if (chosen < 3) tb_error($sformatf("only %0d range groups start on port %0d", chosen, BUSY_PORT));
+
+    // Lookup keys whose first-level and group beats are all on the busy port
+    bound_group_keys.delete();
+    bound_direct_keys.delete();
+    next_beat = 0;
+    for (int beat = 0; beat < 2; beat++) begin
+      dest = bound_dest(vrf, 12, BUSY_PORT, next_beat);
+      for (int index = 0; index < 8; index++) begin
+        slash24 = dest | 32'(index << 8);
+        group = update_group_of(vrf, slash24);
+        if (group < 0) tb_error($sformatf("no group behind %s", address_text(slash24)));
+        for (int unsigned low = 0; low < 256; low++) begin
+          if (update_port(update_group_beat(group, 8'(low))) == BUSY_PORT) bound_group_keys.push_back(slash24 | low);
+        end
+      end
+    end
+    next_beat = 0;
+    for (int index = 0; index < 16; index++) bound_direct_keys.push_back(bound_dest(vrf, 13, BUSY_PORT, next_beat));
+    bound_vrf = vrf;
+    fork
+      bound_feed();
+    join_none
+    bound_feed_on = 1;
+    update_run(1_000);
+    u_update_monitor.clear_statistics();
+    u_update_monitor.latency_check = 1;
+
+    next_add = 0;
+    for (int round = 0; round < 24; round++) begin
+      for (int range = 0; range < 3; range++) begin
+        if (round % 2 == 0) update_add(vrf, ranges[range], 24);
+        else update_delete(vrf, ranges[range], 24);
+      end
+      update_run(20 + 2 * round);
+      prefix = bound_dest(vrf, 14, BUSY_PORT, next_add) | 32'($urandom_range(2047));
+      update_add(vrf, prefix, $urandom_range(25, 32));
+      u_host.wait_commands();
+      update_run(50);
+    end
+    u_update_monitor.report("bound reads");
+    print_publish_figure("update_bound_reads");
+    u_update_monitor.latency_check = 0;
+    bound_feed_on = 0;
+    update_finish();
+  endtask
+
   // Worst add of the rounds whose read of e is answered before the range
   // adds' group reads, and of those where it is answered after them
   function automatic void print_contention_rounds();
@@ -2854,6 +3050,8 @@
       "update_fill_overlap": test_update_fill_overlap();
       "update_fill_aligned": test_update_fill_aligned();
       "update_fill_contention": test_update_fill_contention();
+      "update_bound_fill": test_update_bound_fill();
+      "update_bound_reads": test_update_bound_reads();
       "update_group_queue_full": test_update_group_queue_full();
       "update_throughput": test_update_throughput(STREAMS);
       "update_throughput_one": test_update_throughput(1);
