@@ -41,7 +41,7 @@ Key intake           aks_key_intake      Key slices, stream arbitration, slot al
                                          against a per-stream credit, first-level address
 Read scheduler       aks_read_sched      Port select, per-port request queues and
                                          arbitration, AXI ID pools and ID tables, response
-                                         routing, RRESP capture
+                                         routing, RRESP capture, reads of e
 Completion buffer    aks_cpl_buf         Slot storage, response absorption, group read
                                          re-issue, default-route resolution, in-order
                                          release per stream
@@ -91,9 +91,14 @@ fl          Intake, read scheduler        Push. The intake raises fl_valid only 
 alloc       Intake, completion buffer     Written in the same cycle as the fl push
 grp         Completion buffer, scheduler  Valid and ready per port, request held
 upd         Range-write, scheduler        Valid and ready per port, request held
+ent         Range-write, scheduler        Push. A read of e always finds room in the
+                                          queue of its port.
 lk_rsp[p]   Scheduler, completion buffer  One lane per port, valid and ready,
                                           through a register slice per lane
-up_rsp[p]   Scheduler, range-write        One lane per port, valid and ready
+up_rsp[p]   Scheduler, range-write        One lane per port, valid and ready, with
+                                          an urgent flag while a response of e waits
+e_shown[p]  Scheduler, range-write        One pulse per response of e, one cycle after
+                                          its first RVALID
 release     Completion buffer, intake     One pulse per released slot, returns credit
 cmd         Control, range-write          Valid and ready at the command FIFO head
 st          Range-write, control          Reserve while room, then push (never refused)
@@ -136,9 +141,18 @@ round-robin arbiter picks a queue, and a read issues when a queue is
 granted, an ID is available and the AR register slice has room. An
 assertion checks that a waiting queue is passed over at most twice.
 
+Reads of e, including the re-read after a failed pointer or collapse write,
+have a fourth FIFO of four entries, one per context, so their push needs no
+ready. A waiting read of e takes the next AR ahead of the three queues.
+Each command of a context issues at most one, so their share of a port's
+AR cycles is small, and a lookup is passed over at most once per read of e.
+
 The ID pool (aks_rs_id_pool) keeps a 256-bit free vector and one prefetched
-ID in a register, refilled by a find-first tree. The ID table (kind, slot or
-update tag, lane) is written at issue and held in flops.
+ID in a register, refilled by a find-first tree. IDs 252 to 255 are never
+free in the pool. The read of e of context c uses ID 252 + c, which is
+always free when the context issues it, because each context has at most
+one read of e outstanding. The ID table (kind, slot or update tag, lane) is
+written at issue and held in flops.
 
 The R channel passes three registered stages:
 
@@ -154,6 +168,16 @@ The lookup lane then passes a full-throughput register slice in aks_lpm
 before it reaches the completion buffer. The slice accepts a beat whenever
 it has room, so the deadlock rule of section 3 still holds, and it keeps the
 lane select out of the completion buffer's done-bit decode.
+
+A beat whose RID is 252 or higher is the response of a read of e. It skips
+these stages and enters a FIFO of its own (four entries, one per context),
+so it never waits behind lookup or update beats that wait for their lanes.
+RREADY is the R slice's registered ready alone, so a response of e waits on
+the bus only while the R slice is full. The FIFO head is offered on the
+update lane ahead of the response register, unless an update beat is
+already shown there and not yet taken. The lane is flagged urgent while
+the FIFO holds a beat. One cycle after the first RVALID of a beat of e, the
+port reports its context on e_shown.
 
 Any RRESP other than OKAY sets the error flag. An assertion checks that
 RLAST is high with every beat.
@@ -246,7 +270,8 @@ on any port.
 * An update read of a first-level or group beat owns a place in the write
   queue of its beat's port, taken when it issues, and the modify stage
   accepts one update response every cycle without waiting. A read of e never
-  writes, so it owns no place.
+  writes, so it owns no place there. Its response has a place in the FIFO of
+  responses of e of its port, which holds one per context.
 * A read of a first-level beat by an update also owns one entry of its
   context's list of groups to visit, which holds the up to eight groups of
   one beat. A context issues the reads of groups on its list ahead of
@@ -329,19 +354,34 @@ reservation return, and any lost-group event.
 4.3 Datapath
 ------------
 
-Two round-robin arbiters among the contexts take beat operations, one for
-update reads and one for blind writes (fill, pointer and collapse). A
-context offers one operation at a time, so at most one of them grants it,
-and a cycle can grant one read and one blind write. Each arbiter feeds a
-stage of its own, a register that holds the granted operation and its
-context number. The context counts the operation as issued from the cycle
-of its grant, so a granted operation always completes, even after its
-context has seen an error.
+Three arbiters among the contexts take beat operations: one for update
+reads of first-level and group beats, one for reads of e, and one for blind
+writes (fill, pointer and collapse). A context offers one operation at a
+time, so at most one of them grants it, and a cycle can grant one of each.
+Each arbiter feeds a stage of its own, a register that holds the granted
+operation and its context number. The context counts the operation as
+issued from the cycle of its grant, so a granted operation always
+completes, even after its context has seen an error.
 
 From the read stage a read passes a register slice into the read
 scheduler's update queue, and its beat, port, kind and lanes are written
 into a read table indexed by the read tag. The read arbiter grants nothing
-while the read stage is held by a full slice.
+while the read stage is held by a full slice. The arbiter of reads of e is
+round robin, and its stage pushes the read straight into its port's queue
+of reads of e and writes the read table through a second write port. A
+read of e therefore never waits behind an update read.
+
+The blind-write arbiter grants in the order in which the contexts' reads of
+e first showed RVALID, as reported on e_shown. An order register (older_q,
+4 x 4 bits) is updated on each report: the reported context goes behind
+every other, and contexts reported in one cycle are ordered by number.
+Among the contexts that can write, the one that no other is ahead of is
+granted. Every command that writes blind reads e first, so while a blind
+write waits, each other context passes it with the blind writes of at most
+one command (eight quads and a pointer write, or one collapse write), 27
+grants in all. Assertions check that the order stays total, that no
+context ahead is passed over, and the bound of 27. An add whose response of
+e was held in the R path is thus not also the last to fill.
 
 The write stage moves in the next cycle into the blind queues, one of four
 entries for each port. A quad is pushed into all four in the same cycle.
@@ -362,8 +402,11 @@ so it needs no room and reserves nothing. A blind write needs room in the
 blind queue of its beat's port, and a quad in all four, counting the write
 held in the write stage.
 
-The modify stage (aks_rw_modify) takes one update response per cycle,
-round-robin over the four response lanes, and registers it. It applies the
+The modify stage (aks_rw_modify) takes one update response per cycle and
+registers it. Lanes flagged urgent are served first, round robin among
+them, and the others round robin otherwise, so a response of e waits only
+for responses of e of other ports and for update beats already shown ahead
+of them. It applies the
 context's rule to the lanes of the command's range only, so a neighbouring
 group pointer in the same beat is neither changed nor listed for a visit.
 The outcome is registered in the next cycle: the report to the context (read
@@ -414,10 +457,10 @@ Step                                                           Cycles
 Host write performed, command pushed into the command FIFO     1
 FIFO head loaded into the issue register                       1
 Range overlap registered, command started in a context         2
-Read arbitration, read of e                                    1
-Read stage and update read slice into the port's update queue  2
-Queue arbitration, ID and AR register slice, AR handshake      2
-ID table read, lane select and response register               2
+Arbitration of reads of e                                      1
+Stage into the port's queue of reads of e                      1
+AR register slice, AR handshake                                2
+Response of e into its FIFO and onto the update lane           1
 Modify stage lane arbitration and outcome register             2
 Report of e to the context                                     1
 Allocation from the prefetch register                          1
@@ -427,86 +470,90 @@ B register, count returned to the context                      1
 Write count seen at zero                                       1
 Write arbitration, pointer write                               1
 Write stage, blind queue and AW register of the pointer write  3
-Lookup reads ahead of the read of e at AR and in the R path    5
-Total                                                          37
+Total                                                          30
 =============================================================  ======
 
-Without contention the add takes 32 cycles beyond its memory latencies.
-The last row is an allowance for lookups at the specified load, not a
-bound. The contention that other contexts can add is bounded as follows.
+The contention that lookups and other contexts can add is bounded as
+follows.
 
+* Read of e to its AR handshake. Lookups and update reads never delay it,
+  because the port issues a waiting read of e at the next AR with an ID of
+  its own. Only reads of e of other contexts can be ahead of it, at most
+  three, one cycle each. A context offers its read of e in the cycle after
+  it starts, and the issue stage starts at most one command every three
+  cycles, so two reads of e meet only when another context re-reads e after
+  a failed pointer or collapse write.
+* Response of e on the bus. It is taken as soon as the R slice has room. The
+  slice frees a place two cycles after the beat at the front of the port's
+  path is taken by its lane, and that beat waits at most three cycles for
+  its completion-buffer bank, or for the modify stage when it is an update
+  beat, unless responses of e of other ports go first. The wait is therefore
+  at most six cycles when the other contexts have no response of e at the
+  modify stage.
+* Response of e at the modify stage. Urgent lanes go first, so it waits for
+  an update beat already shown on its own lane and for the responses of e of
+  other ports, each with at most one update beat shown ahead of it.
 * Fill and pointer writes. They share their arbiter, their stage and the
-  blind queues only with the blind writes of other contexts. Update reads
-  have their own arbiter and stage, a modify-stage write never enters a
-  blind queue, and the write unit loads a blind write ahead of a
-  modify-stage write. With AWREADY and WREADY high a blind queue is emptied
-  one entry per cycle, so it holds at most one entry besides the write in
-  the write stage, and its room check never fails. The write arbiter is
-  round robin over four contexts, so each quad and the pointer write waits
-  for at most three other blind writes. The eight quads are therefore
-  granted within 8 + 3 x 8 = 32 cycles and the pointer write within 4, and
-  within 8 and 1 when no other context has a blind write. Update reads and
-  modify-stage writes of other contexts never delay them.
-* Read of e to its AR handshake. It never waits for write-queue room. Ahead
-  of it can be at most ten update reads of other contexts: three granted
-  before it by the read arbiter, one in the read stage, two in the update
-  read slice and four in its port's update queue. Each takes one AR turn of
-  its port before the read of e moves on. The read scheduler's arbiter
-  serves the update queue in the next AR when no lookup read waits, and in
-  the third AR at worst. The read stage and the slice are shared by the
-  four ports, so lookups on any port that the other contexts read can slow
-  it, not only lookups on the port of e.
-* Response of e to the modify stage. Beats further back in the memory
-  delay its first RVALID and count as memory latency. After its first
-  RVALID at most four beats are ahead of it in its port's R path (the R
-  slice, the ID table stage and the response register). Each waits at most
-  four cycles for the modify stage's lane arbiter, or a lookup beat for its
-  bank in the completion buffer, and the response of e waits at most three
-  more, 19 cycles in all.
+  blind queues only with the blind writes of other contexts. With AWREADY
+  and WREADY high a blind queue is emptied one entry per cycle, so its room
+  check never fails. Only contexts whose reads of e showed RVALID no later
+  than this add's are ahead of it, each with at most nine blind writes. A
+  context whose response of e showed RVALID first but reached the modify
+  stage late still fills first, and the others' fills use the cycles of
+  its wait.
 
-These sources can act on one add together. The table below sums those that
-can.
+Where other adds are ahead in the blind-write order, their fills run while
+the add waits for its own response of e, so the two waits overlap. The add
+is then last only when every add ahead reaches the modify stage together
+with it. The table below sums the sources that can act on one add together.
 
 =====================================================  =======  ======
 Case                                                   Cycles   Target
 =====================================================  =======  ======
-One add, lookups at the specified load                 37       64
-Three other adds fill at once, all reads of e          62       64
-answered in one cycle (32 + 3 + 24 + 3)
-Other contexts run range updates, one AR turn per      61       64
-read ahead (32 + 10 + 19)
-Three other adds fill at once, and the response of e   75       64
-waits behind four lookup beats that lose their bank,
-so its fill is the last to start (32 + 40 + 3)
-Lookups keep both lookup queues of a port busy that    79       64
-the update reads of other contexts use, ten reads
-ahead of the read of e (32 + 28 + 19)
+One add, no other traffic                              30       64
+One add, the front beat of its port's R path waits     36       64
+for its bank (30 + 6)
+Other contexts run range updates whose reads share     41       64
+the port of e with lookups in both lookup queues.
+The response of e waits for an update beat on its
+lane, and their collapse writes are ahead (30 + 8 + 3)
+Three other adds fill at once, the four responses of   63       64
+e showed RVALID in one cycle on four ports behind
+lookup beats waiting for one bank, and this add is
+last in the order (30 + 6 + 24 + 3)
+Two other adds fill ahead of it and the fourth         59       64
+context runs range updates, whose update beat holds
+the front of the port's path (30 + 8 + 18 + 2 + 1)
 =====================================================  =======  ======
 
-In the fourth case the other adds' reads of e are answered just as the
-response of e leaves a congested R path, so their reports come first and
-the add's eight quads follow the other 24. With two other adds instead of
-three the same case gives about 66 cycles. Round robin cannot meet the
-target there, because with four fills at once 24 of the 32 spare cycles go
-to the other fills' port bandwidth. The fourth and fifth cases are above the
-target, and dv/lpm/known_issues.txt lists them.
+In the fourth case the first add to reach the modify stage starts the fills
+after at most six cycles, and the 32 quads of the four adds are granted one
+per cycle from then on. The pointer writes of the three adds ahead can each
+delay this add by one cycle. Release 1.0 left two cases above the target:
+a fill held behind three others while the response of e waited behind
+lookup beats (75 cycles), and ten update reads ahead of the read of e at a
+port busy with lookups (79 cycles). The first is now the second row, or the
+fourth when the other adds' responses of e showed RVALID no later, and the
+second is the third row.
 
-The measured figures are the worst of make test. The update_latency_40 and
-update_latency_250 tests measure 33 to 34 cycles in both builds, and the
-adds of update_throughput 33 to 36. The update_fill_aligned test answers the
-reads of e of four adds in the same cycle and measures 57 cycles in both
-builds. The update_fill_overlap test pushes two and four adds back to back
-at a fixed memory latency of 100 cycles, and their fills don't meet, so it
-measures 34 to 35 cycles. The
-update_fill_contention test runs three range adds of /25 to /28 in existing
-groups beside each group-creating add, with every group read changing its
-beat. Their first eight group reads each are answered one cycle after the
-read of e, which then meets their modify-stage writes, or one cycle before
-it, so that the response of e waits behind theirs. It measures at most 33
-cycles in the first kind of round and 48 in the second, where the response
-of e waits at the modify stage. Before the read and write arbiters were
-split, the same test measured 76 and 77 cycles in the two builds. No test
-runs the fourth or fifth case.
+The measured figures are in cycles beyond the memory latencies, each the
+worst of make test over both builds and both simulators.
+
+======================  =====================================================  ========
+Test                    Stimulus                                               Measured
+======================  =====================================================  ========
+update_latency_40, 250  Adds one or two at a time under lookup traffic         29 to 30
+update_throughput       Adds beside 100,000 keys at one key per cycle          29 to 30
+update_fill_aligned     Four adds whose reads of e are answered in one cycle   53
+update_fill_overlap     Two and four adds back to back at latency 100          29
+update_fill_contention  Three range adds beside each add, their group reads    33
+                        answered around the read of e
+update_bound_fill       Lookup beats of one bank on all four ports ahead of    53
+                        the response of e of one add or of all four, and the
+                        other adds' reads of e answered 1 to 24 cycles later
+update_bound_reads      Lookups on both lookup queues of the port of e, and    29 to 30
+                        three contexts' group reads waiting there
+======================  =====================================================  ========
 
 5 Groups and Epochs
 ===================
@@ -620,7 +667,8 @@ register-file macros (128x64, 64x64, 32x46) have one read and one write
 port. aks_ram_1r1w tiles register-file macros and aks_ram_1rw tiles SRAM
 macros, each choosing the kind of least area. Arrays of 4,096 bits or less
 are flops: the ID tables (4 x 256 x 15), the ID free vectors, the done bits
-(1,024), the request queues and the quarantine FIFO.
+(1,024), the request queues, the FIFOs of responses of e (4 x 4 x 259) and
+the quarantine FIFO.
 
 8 Timing
 ========
@@ -647,7 +695,10 @@ from the list therefore needs no fold of the group between the context and
 the arbiter. The port of a group read or fill quad of a longer-than-/24
 command is folded from the context's group register. The write arbiter
 does not use a quad's port, because a quad needs room in all four blind
-queues.
+queues, and its order register is updated one cycle after the report of a
+response of e, from registered e_shown pulses. At each read port a compare
+of RID with 252 steers an incoming beat into the R slice or the FIFO of
+responses of e. It is the only logic between the RID input and a register.
 
 9 Reset
 =======
@@ -812,8 +863,10 @@ result_miss_c              A result with status miss is taken                   
 result_memory_error_c      A result with status memory error is taken            slverr_first (single)
 rresp_error_c              A read returns an RRESP other than OKAY               slverr_first (single)
 bresp_error_c              A write returns a BRESP other than OKAY               update_publish_error (single)
-id_pool_exhausted_c        A read waits because every AXI ID of its port is in   update_id_exhaustion (single)
-                           flight
+id_pool_exhausted_c        A read waits because every pooled AXI ID of its port  update_id_exhaustion (single)
+                           is in flight
+entry_read_ahead_c         A read of e takes the AR while a lookup or update     update_bound_reads (single)
+                           read waits
 status_ok_c                A command ends with OK                                update_default_route (single)
 status_bad_command_c       A command ends with BAD_COMMAND                       update_bad_commands (single)
 status_not_found_c         A command ends with NOT_FOUND                         update_bad_commands (single)
@@ -854,6 +907,11 @@ fill_write_error_c          A fill write of a group-creating add returns an     
 pointer_write_error_c       A pointer write returns an error                     update_publish_error (single)
 recheck_read_error_c        The read of e after a failed pointer or collapse     update_publish_error (single)
                             write returns an error
+blind_order_c               A blind write goes ahead of a waiting one of a       update_bound_fill (single)
+                            lower-numbered context
+urgent_lane_c               The modify stage takes a lane whose port holds a     update_bound_reads (single)
+                            response of e while another lane holds an update
+                            response
 ==========================  ===================================================  ==============================
 
 The marker bound of 16 cycles is used because a marker passes an empty

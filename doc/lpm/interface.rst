@@ -56,7 +56,7 @@ Memory ports                      4
 Memory data width                 256 bits
 Memory address width              34 bits
 AXI ID width                      8 bits
-Read IDs per port                 256
+Read IDs per port                 256 (252 pooled, 4 for reads of e)
 Command FIFO                      16 commands
 Status FIFO                       16 statuses
 Commands executing at once        4
@@ -387,20 +387,23 @@ listed in the table below.
 =========================  =====  ==========  =====================================
 Access                     Kind   ID          WSTRB
 =========================  =====  ==========  =====================================
-Lookup, first-level entry  read   any
-Lookup, group entry        read   any
-Update read of a beat      read   any
+Lookup, first-level entry  read   0 to 251
+Lookup, group entry        read   0 to 251
+Update read of a beat      read   0 to 251
+Read of e                  read   252 + context
 Update write of a beat     write  context     4 bytes of each changed entry
 Group fill                 write  context     All 32 bytes
 Pointer or collapse write  write  context     4 bytes of the pointer entry
-Re-read after write error  read   any
+Re-read after write error  read   252 + context
 =========================  =====  ==========  =====================================
 
 A beat whose update changes no entry is not written. AWVALID and WVALID of a
 write are raised together, and the memory may accept them in either order.
 
-Read IDs are taken from a pool of 256 per port, so ARID can be any value
-from 0 to 255. An ID is used by at most one outstanding read of a port, and
+Lookup reads and update reads of beats take their IDs from a pool of 252
+per port, IDs 0 to 251. The read of e of a long command, and its re-read
+after a write error, use ID 252 plus the number (0 to 3) of the context
+that issues it. An ID is used by at most one outstanding read of a port, and
 it is reused only after the R beat of its earlier read has been accepted.
 The memory may return reads in any order across IDs. Up to 256 reads can be
 outstanding on one port, and ARREADY is the only way to limit them.
@@ -973,9 +976,10 @@ Update latency  Le + Lf + Lp + 64 cycles                      A group-creating a
                                                               held by a hazard or a full status FIFO.
 ==============  ============================================  ================================================
 
-The design budgets L + 12 cycles for a lookup and 37 cycles beyond the
-memory latencies for a group-creating add. At one key per cycle with the
-memory latency above, about 520 slots are busy in aks_lpm_single and about
-260 per stream in aks_lpm_vrf with both streams loaded. One stream alone in
-aks_lpm_vrf fills its 512 slots and still takes about one key per cycle.
+The design budgets L + 12 cycles for a lookup, and 30 cycles beyond the
+memory latencies for a group-creating add without contention and 63 at
+worst. At one key per cycle with the memory latency above, about 520 slots
+are busy in aks_lpm_single and about 260 per stream in aks_lpm_vrf with both
+streams loaded. One stream alone in aks_lpm_vrf fills its 512 slots and
+still takes about one key per cycle.
 Each port carries about 0.33 reads per cycle with about 50 outstanding.

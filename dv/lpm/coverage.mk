@@ -30,6 +30,8 @@ LPM_COV_TESTS := \
   single:update_fifo_full:114 \
   single:update_access_errors:112 \
   single:update_visit_full:136 \
+  single:update_bound_fill:152 \
+  single:update_bound_reads:153 \
   single:slverr_first:4 \
   single:static_direct:1 \
   vrf:update_model_m1:224 \

@@ -122,6 +122,9 @@ module aks_lpm
   logic        [       PORT_W-1:0]                  upd_port;
   update_req_t                                      upd_req;
   logic        [   PORT_COUNT-1:0]                  upd_ready;
+  logic                                             ent_valid;
+  logic        [       PORT_W-1:0]                  ent_port;
+  update_req_t                                      ent_req;
 
   logic        [   PORT_COUNT-1:0]                  lk_beat_valid;
   lookup_rsp_t [   PORT_COUNT-1:0]                  lk_beat;
@@ -132,6 +135,9 @@ module aks_lpm
   logic        [   PORT_COUNT-1:0]                  up_rsp_valid;
   update_rsp_t [   PORT_COUNT-1:0]                  up_rsp;
   logic        [   PORT_COUNT-1:0]                  up_rsp_ready;
+  logic        [   PORT_COUNT-1:0]                  up_rsp_urgent;
+  logic        [   PORT_COUNT-1:0]                  e_shown;
+  logic        [   PORT_COUNT-1:0][ UTAG_CTX_W-1:0] e_shown_ctx;
 
   logic        [ STREAM_COUNT-1:0]                  release_slot;
   res_status_e                                      release_status;
@@ -232,6 +238,9 @@ module aks_lpm
       .upd_port_i     (upd_port),
       .upd_req_i      (upd_req),
       .upd_ready_o    (upd_ready),
+      .ent_valid_i    (ent_valid),
+      .ent_port_i     (ent_port),
+      .ent_req_i      (ent_req),
       .m_axi_arid_o   (m_axi_arid_o),
       .m_axi_araddr_o (m_axi_araddr_o),
       .m_axi_arlen_o  (m_axi_arlen_o),
@@ -250,7 +259,10 @@ module aks_lpm
       .lk_rsp_ready_i (lk_beat_ready),
       .up_rsp_valid_o (up_rsp_valid),
       .up_rsp_o       (up_rsp),
-      .up_rsp_ready_i (up_rsp_ready)
+      .up_rsp_ready_i (up_rsp_ready),
+      .up_rsp_urgent_o(up_rsp_urgent),
+      .e_shown_o      (e_shown),
+      .e_shown_ctx_o  (e_shown_ctx)
   );
 
   // Lookup responses are registered between the two units, so that the lane
@@ -321,9 +333,15 @@ module aks_lpm
       .upd_port_o      (upd_port),
       .upd_req_o       (upd_req),
       .upd_ready_i     (upd_ready),
+      .ent_valid_o     (ent_valid),
+      .ent_port_o      (ent_port),
+      .ent_req_o       (ent_req),
       .up_rsp_valid_i  (up_rsp_valid),
       .up_rsp_i        (up_rsp),
       .up_rsp_ready_o  (up_rsp_ready),
+      .up_rsp_urgent_i (up_rsp_urgent),
+      .e_shown_i       (e_shown),
+      .e_shown_ctx_i   (e_shown_ctx),
       .m_axi_awid_o    (m_axi_awid_o),
       .m_axi_awaddr_o  (m_axi_awaddr_o),
       .m_axi_awlen_o   (m_axi_awlen_o),

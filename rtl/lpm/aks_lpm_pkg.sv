@@ -124,6 +124,11 @@ package aks_lpm_pkg;
     logic              error;
   } update_rsp_t;
 
+  // An update tag holds the context above the context's read slot. Each
+  // context's read of e has an AXI ID of its own on every port.
+  localparam int unsigned UTAG_SLOT_W = 3;
+  localparam int unsigned UTAG_CTX_W = $clog2(CONTEXT_COUNT);
+
   // ID table entry of the read scheduler
   typedef enum logic [1:0] {
     READ_FIRST  = 2'd0,

@@ -11,70 +11,78 @@ module aks_range_write
 #(
     parameter int unsigned VRF_COUNT = 1
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Commands
-    input  logic                                         cmd_valid_i,
-    input  cmd_t                                         cmd_i,
-    output logic                                         cmd_ready_o,
+    input  logic                                           cmd_valid_i,
+    input  cmd_t                                           cmd_i,
+    output logic                                           cmd_ready_o,
     // Status FIFO reservation and push
-    input  logic                                         st_room_i,
-    output logic                                         st_reserve_o,
-    output logic                                         st_push_o,
-    output status_t                                      st_o,
+    input  logic                                           st_room_i,
+    output logic                                           st_reserve_o,
+    output logic                                           st_push_o,
+    output status_t                                        st_o,
     // Default routes
-    input  dflt_route_t [     VRF_MAX-1:0]               default_route_i,
-    output logic                                         dflt_we_o,
-    output logic        [       VRF_W-1:0]               dflt_vrf_o,
-    output dflt_route_t                                  dflt_o,
+    input  dflt_route_t [     VRF_MAX-1:0]                 default_route_i,
+    output logic                                           dflt_we_o,
+    output logic        [       VRF_W-1:0]                 dflt_vrf_o,
+    output dflt_route_t                                    dflt_o,
     // Configuration
-    input  logic        [TABLE_BASE_W-1:0]               table_base_i,
-    input  logic        [GROUP_BASE_W-1:0]               group_base_i,
+    input  logic        [TABLE_BASE_W-1:0]                 table_base_i,
+    input  logic        [GROUP_BASE_W-1:0]                 group_base_i,
     // Update reads, taken when upd_ready_i[upd_port_o] is high
-    output logic                                         upd_valid_o,
-    output logic        [      PORT_W-1:0]               upd_port_o,
-    output update_req_t                                  upd_req_o,
-    input  logic        [  PORT_COUNT-1:0]               upd_ready_i,
+    output logic                                           upd_valid_o,
+    output logic        [      PORT_W-1:0]                 upd_port_o,
+    output update_req_t                                    upd_req_o,
+    input  logic        [  PORT_COUNT-1:0]                 upd_ready_i,
+    // Reads of e, pushed into the port's own queue
+    output logic                                           ent_valid_o,
+    output logic        [      PORT_W-1:0]                 ent_port_o,
+    output update_req_t                                    ent_req_o,
     // Update read responses, one lane per port
-    input  logic        [  PORT_COUNT-1:0]               up_rsp_valid_i,
-    input  update_rsp_t [  PORT_COUNT-1:0]               up_rsp_i,
-    output logic        [  PORT_COUNT-1:0]               up_rsp_ready_o,
+    input  logic        [  PORT_COUNT-1:0]                 up_rsp_valid_i,
+    input  update_rsp_t [  PORT_COUNT-1:0]                 up_rsp_i,
+    output logic        [  PORT_COUNT-1:0]                 up_rsp_ready_o,
+    input  logic        [  PORT_COUNT-1:0]                 up_rsp_urgent_i,
+    // First RVALID of each read of e
+    input  logic        [  PORT_COUNT-1:0]                 e_shown_i,
+    input  logic        [  PORT_COUNT-1:0][UTAG_CTX_W-1:0] e_shown_ctx_i,
     // AXI4 write channels
-    output logic        [  PORT_COUNT-1:0][AXI_ID_W-1:0] m_axi_awid_o,
-    output logic        [  PORT_COUNT-1:0][  ADDR_W-1:0] m_axi_awaddr_o,
-    output logic        [  PORT_COUNT-1:0][         7:0] m_axi_awlen_o,
-    output logic        [  PORT_COUNT-1:0][         2:0] m_axi_awsize_o,
-    output logic        [  PORT_COUNT-1:0][         1:0] m_axi_awburst_o,
-    output logic        [  PORT_COUNT-1:0]               m_axi_awvalid_o,
-    input  logic        [  PORT_COUNT-1:0]               m_axi_awready_i,
-    output logic        [  PORT_COUNT-1:0][  DATA_W-1:0] m_axi_wdata_o,
-    output logic        [  PORT_COUNT-1:0][  STRB_W-1:0] m_axi_wstrb_o,
-    output logic        [  PORT_COUNT-1:0]               m_axi_wlast_o,
-    output logic        [  PORT_COUNT-1:0]               m_axi_wvalid_o,
-    input  logic        [  PORT_COUNT-1:0]               m_axi_wready_i,
-    input  logic        [  PORT_COUNT-1:0][AXI_ID_W-1:0] m_axi_bid_i,
-    input  logic        [  PORT_COUNT-1:0][         1:0] m_axi_bresp_i,
-    input  logic        [  PORT_COUNT-1:0]               m_axi_bvalid_i,
-    output logic        [  PORT_COUNT-1:0]               m_axi_bready_o,
+    output logic        [  PORT_COUNT-1:0][  AXI_ID_W-1:0] m_axi_awid_o,
+    output logic        [  PORT_COUNT-1:0][    ADDR_W-1:0] m_axi_awaddr_o,
+    output logic        [  PORT_COUNT-1:0][           7:0] m_axi_awlen_o,
+    output logic        [  PORT_COUNT-1:0][           2:0] m_axi_awsize_o,
+    output logic        [  PORT_COUNT-1:0][           1:0] m_axi_awburst_o,
+    output logic        [  PORT_COUNT-1:0]                 m_axi_awvalid_o,
+    input  logic        [  PORT_COUNT-1:0]                 m_axi_awready_i,
+    output logic        [  PORT_COUNT-1:0][    DATA_W-1:0] m_axi_wdata_o,
+    output logic        [  PORT_COUNT-1:0][    STRB_W-1:0] m_axi_wstrb_o,
+    output logic        [  PORT_COUNT-1:0]                 m_axi_wlast_o,
+    output logic        [  PORT_COUNT-1:0]                 m_axi_wvalid_o,
+    input  logic        [  PORT_COUNT-1:0]                 m_axi_wready_i,
+    input  logic        [  PORT_COUNT-1:0][  AXI_ID_W-1:0] m_axi_bid_i,
+    input  logic        [  PORT_COUNT-1:0][           1:0] m_axi_bresp_i,
+    input  logic        [  PORT_COUNT-1:0]                 m_axi_bvalid_i,
+    output logic        [  PORT_COUNT-1:0]                 m_axi_bready_o,
     // Group allocator
-    input  logic                                         grp_avail_i,
-    input  logic        [     GROUP_W-1:0]               grp_id_i,
-    output logic                                         grp_take_o,
-    input  logic                                         grp_exhausted_i,
-    output logic                                         grp_free_valid_o,
-    output logic        [     GROUP_W-1:0]               grp_free_o,
-    input  logic                                         grp_free_ready_i,
+    input  logic                                           grp_avail_i,
+    input  logic        [     GROUP_W-1:0]                 grp_id_i,
+    output logic                                           grp_take_o,
+    input  logic                                           grp_exhausted_i,
+    output logic                                           grp_free_valid_o,
+    output logic        [     GROUP_W-1:0]                 grp_free_o,
+    input  logic                                           grp_free_ready_i,
     // Epoch tracker
-    output logic                                         q_rsv_valid_o,
-    input  logic                                         q_rsv_ready_i,
-    output logic                                         q_rsv_release_o,
-    output logic                                         q_push_valid_o,
-    output logic                                         q_push_marker_o,
-    output logic        [     GROUP_W-1:0]               q_push_group_o,
-    input  logic                                         q_marker_done_i,
+    output logic                                           q_rsv_valid_o,
+    input  logic                                           q_rsv_ready_i,
+    output logic                                           q_rsv_release_o,
+    output logic                                           q_push_valid_o,
+    output logic                                           q_push_marker_o,
+    output logic        [     GROUP_W-1:0]                 q_push_group_o,
+    input  logic                                           q_marker_done_i,
     // Counter events and idle
-    output logic                                         lost_group_o,
-    output logic                                         idle_o
+    output logic                                           lost_group_o,
+    output logic                                           idle_o
 );
 
 
@@ -195,6 +203,7 @@ module aks_range_write
   logic                          mod_push;
   rw_write_t                     mod_write;
   logic      [CONTEXT_COUNT-1:0] read_feasible;
+  logic      [CONTEXT_COUNT-1:0] entry_feasible;
   logic      [CONTEXT_COUNT-1:0] write_feasible;
   logic                          read_any;
   logic      [CONTEXT_COUNT-1:0] read_gnt;
@@ -221,15 +230,14 @@ module aks_range_write
   logic      [   PORT_COUNT-1:0] read_staged;
   logic      [   PORT_COUNT-1:0] write_staged;
 
-  // Reads and blind writes have stages and arbiters of their own, so a fill,
-  // pointer or collapse write never waits behind an update read, and the
-  // modify stage never makes it yield. A context offers one operation at a
-  // time, so it is granted by at most one of the two arbiters.
+  // Reads, reads of e and blind writes have stages and arbiters of their own,
+  // so a fill, pointer or collapse write never waits behind an update read,
+  // and a read of e never waits behind either. A context offers one
+  // operation at a time, so it is granted by at most one of the arbiters.
   assign read_fire = read_valid_q && upd_in_ready;
   assign read_open = !read_valid_q || read_fire;
 
-  // A read of e never writes, so it takes no place in a write queue
-  assign read_reserves = read_valid_q && (read_q.kind != RW_READ_ENTRY);
+  assign read_reserves = read_valid_q;
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_staged
     assign read_staged[p]  = read_reserves && (read_q.port == PORT_W'(p));
@@ -240,9 +248,12 @@ module aks_range_write
     logic read_room;
     logic write_room;
 
-    assign read_room         = (op[c].kind == RW_READ_ENTRY) || port_room[op[c].port];
-    assign write_room        = op[c].quad ? (blind_room == '1) : blind_room[op[c].port];
-    assign read_feasible[c]  = op_valid[c] && !op[c].write && read_room && read_open;
+    // A read of e never writes, so it takes no place in a write queue
+    assign read_room = port_room[op[c].port];
+    assign write_room = op[c].quad ? (blind_room == '1) : blind_room[op[c].port];
+    assign read_feasible[c]  = op_valid[c] && !op[c].write && (op[c].kind != RW_READ_ENTRY)
+                               && read_room && read_open;
+    assign entry_feasible[c] = op_valid[c] && !op[c].write && (op[c].kind == RW_READ_ENTRY);
     assign write_feasible[c] = op_valid[c] && op[c].write && write_room;
   end
 
@@ -258,19 +269,110 @@ module aks_range_write
       .gnt_idx_o(read_idx)
   );
 
+  // Reads of e, one at a time into the port's own queue
+  logic                         entry_any;
+  logic     [CONTEXT_COUNT-1:0] entry_gnt;
+  logic     [    CONTEXT_W-1:0] entry_idx;
+  logic                         ent_valid_q;
+  logic     [    CONTEXT_W-1:0] ent_ctx_q;
+  logic     [  READ_SLOT_W-1:0] ent_slot_q;
+  rw_read_t                     ent_read_q;
+
   aks_rr_arb #(
       .N(CONTEXT_COUNT)
-  ) u_write_arb (
+  ) u_entry_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (write_feasible),
+      .req_i    (entry_feasible),
       .advance_i(1'b1),
-      .valid_o  (write_any),
-      .gnt_o    (write_gnt),
-      .gnt_idx_o(write_idx)
+      .valid_o  (entry_any),
+      .gnt_o    (entry_gnt),
+      .gnt_idx_o(entry_idx)
   );
 
-  assign op_grant = read_gnt | write_gnt;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ent_valid_q <= 1'b0;
+    end else begin
+      ent_valid_q <= entry_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (entry_any) begin
+      ent_ctx_q        <= entry_idx;
+      ent_slot_q       <= op[entry_idx].slot;
+      ent_read_q.beat  <= op[entry_idx].beat;
+      ent_read_q.port  <= op[entry_idx].port;
+      ent_read_q.kind  <= op[entry_idx].kind;
+      ent_read_q.lanes <= op[entry_idx].lanes;
+    end
+  end
+
+  assign ent_valid_o    = ent_valid_q;
+  assign ent_port_o     = ent_read_q.port;
+  assign ent_req_o.beat = ent_read_q.beat;
+  assign ent_req_o.utag = UTAG_W'({ent_ctx_q, ent_slot_q});
+
+  // Blind writes go in the order in which the contexts' reads of e first
+  // showed RVALID, so an add whose response of e was held in its port's R
+  // path is not also the last to fill. older_q[a][b] is set while context a
+  // goes ahead of context b. Every command that writes blind reads e first,
+  // so each context behind a waiting write is passed over by at most the
+  // blind writes of one command of each older context.
+  logic [CONTEXT_COUNT-1:0]                    shown;
+  logic [CONTEXT_COUNT-1:0][CONTEXT_COUNT-1:0] older_q;
+  logic [CONTEXT_COUNT-1:0][CONTEXT_COUNT-1:0] older_d;
+
+  always_comb begin
+    shown = '0;
+    for (int p = 0; p < PORT_COUNT; p++) begin
+      if (e_shown_i[p]) begin
+        shown[e_shown_ctx_i[p]] = 1'b1;
+      end
+    end
+    older_d = older_q;
+    for (int a = 0; a < CONTEXT_COUNT; a++) begin
+      for (int b = 0; b < CONTEXT_COUNT; b++) begin
+        if (a != b && shown[b]) begin
+          older_d[a][b] = !shown[a] || (a < b);
+        end else if (a != b && shown[a]) begin
+          older_d[a][b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int a = 0; a < CONTEXT_COUNT; a++) begin
+        for (int b = 0; b < CONTEXT_COUNT; b++) begin
+          older_q[a][b] <= (a < b);
+        end
+      end
+    end else begin
+      older_q <= older_d;
+    end
+  end
+
+  always_comb begin
+    write_gnt = '0;
+    write_idx = '0;
+    for (int c = 0; c < CONTEXT_COUNT; c++) begin
+      logic ahead;
+      ahead = 1'b0;
+      for (int x = 0; x < CONTEXT_COUNT; x++) begin
+        ahead = ahead || (write_feasible[x] && older_q[x][c]);
+      end
+      if (write_feasible[c] && !ahead) begin
+        write_gnt[c] = 1'b1;
+        write_idx    = CONTEXT_W'(c);
+      end
+    end
+  end
+
+  assign write_any = (write_feasible != '0);
+  assign op_grant  = read_gnt | write_gnt | entry_gnt;
 
   // Read stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -362,23 +464,27 @@ module aks_range_write
   logic modify_busy;
 
   aks_rw_modify u_modify (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tag_we_i      (read_fire),
-      .tag_i         ({read_ctx_q, read_slot_q}),
-      .tag_read_i    (read_q),
-      .up_rsp_valid_i(up_rsp_valid_i),
-      .up_rsp_i      (up_rsp_i),
-      .up_rsp_ready_o(up_rsp_ready_o),
-      .rule_i        (rule),
-      .report_valid_o(report_any),
-      .report_ctx_o  (report_ctx),
-      .report_o      (report),
-      .done_valid_o  (mod_done),
-      .done_port_o   (mod_done_port),
-      .push_valid_o  (mod_push),
-      .push_write_o  (mod_write),
-      .busy_o        (modify_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tag_we_i       (read_fire),
+      .tag_i          ({read_ctx_q, read_slot_q}),
+      .tag_read_i     (read_q),
+      .entry_we_i     (ent_valid_q),
+      .entry_tag_i    ({ent_ctx_q, ent_slot_q}),
+      .entry_read_i   (ent_read_q),
+      .up_rsp_valid_i (up_rsp_valid_i),
+      .up_rsp_i       (up_rsp_i),
+      .up_rsp_ready_o (up_rsp_ready_o),
+      .up_rsp_urgent_i(up_rsp_urgent_i),
+      .rule_i         (rule),
+      .report_valid_o (report_any),
+      .report_ctx_o   (report_ctx),
+      .report_o       (report),
+      .done_valid_o   (mod_done),
+      .done_port_o    (mod_done_port),
+      .push_valid_o   (mod_push),
+      .push_write_o   (mod_write),
+      .busy_o         (modify_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -620,7 +726,8 @@ module aks_range_write
     if (!rst_ni) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= issue_idle && (ctx_busy == '0) && !read_valid_q && !write_valid_q && !modify_busy
+      idle_q <= issue_idle && (ctx_busy == '0) && !read_valid_q && !ent_valid_q && !write_valid_q
+                && !modify_busy
                 && !upd_valid_o && (port_empty == '1) && !grp_free_valid_o && !st_push_q
                 && !q_push_valid_q;
     end
@@ -673,7 +780,25 @@ module aks_range_write
   // One push on every port per quad grant
   `AKS_ASSERT(quad_every_port_a, write_valid_q && write_quad_q |-> blind_push == '1)
   `AKS_ASSERT(quad_granted_with_room_a, write_any && op[write_idx].quad |-> blind_room == '1)
-  `AKS_ASSERT_NEVER(two_grants_a, (read_gnt & write_gnt) != '0)
+  `AKS_ASSERT_NEVER(
+      two_grants_a,
+      ((read_gnt & write_gnt) | (read_gnt & entry_gnt) | (entry_gnt & write_gnt)) != '0)
+  `AKS_ASSERT_STATIC(entry_tag_layout_a, READ_SLOT_W == UTAG_SLOT_W && CONTEXT_W == UTAG_CTX_W)
+  `AKS_ASSERT(entry_port_a, ent_valid_o |-> ent_port_o == port_of(ent_req_o.beat))
+  `AKS_ASSERT(entry_kind_a, ent_valid_o |-> ent_read_q.kind == RW_READ_ENTRY)
+
+  // Blind-write order
+  `AKS_ASSERT(write_grant_one_a, write_any |-> $onehot(write_gnt) && write_gnt[write_idx])
+  `AKS_ASSERT(write_grant_feasible_a, (write_gnt & ~write_feasible) == '0)
+  for (genvar a = 0; a < CONTEXT_COUNT; a++) begin : g_order_a
+    `AKS_ASSERT_NEVER(order_self_a, older_q[a][a])
+    for (genvar b = 0; b < CONTEXT_COUNT; b++) begin : g_order_b
+      if (a != b) begin : g_pair
+        `AKS_ASSERT(order_antisymmetric_a, older_q[a][b] != older_q[b][a])
+        `AKS_ASSERT_NEVER(write_passed_older_a, write_gnt[b] && write_feasible[a] && older_q[a][b])
+      end
+    end
+  end
   `AKS_ASSERT(
       single_write_data_a,
       write_any && !op[write_idx].quad |-> op[write_idx].data == {LANE_COUNT{write_fill.base}})
@@ -700,6 +825,30 @@ module aks_range_write
   end
 
   `AKS_ASSERT(pushed_as_counted_a, owed_writes_q == staged_writes)
+
+  // A waiting blind write is passed over by at most one command's blind
+  // writes of each other context: eight quads and one pointer write
+  localparam int unsigned BLIND_PASS_MAX = (CONTEXT_COUNT - 1) * (GROUP_BEATS / QUAD_BEATS + 1);
+
+  logic [CONTEXT_COUNT-1:0][5:0] write_passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_passed_q <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXT_COUNT; c++) begin
+        if (!write_feasible[c] || write_gnt[c]) begin
+          write_passed_q[c] <= '0;
+        end else if (write_any) begin
+          write_passed_q[c] <= write_passed_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CONTEXT_COUNT; c++) begin : g_blind_wait_a
+    `AKS_ASSERT(blind_wait_bound_a, 32'(write_passed_q[c]) <= BLIND_PASS_MAX)
+  end
 `endif
 
   `AKS_ASSERT_HANDSHAKE(upd_hold_a, upd_valid_o, upd_ready_i[upd_port_o], {upd_port_o, upd_req_o})
@@ -710,8 +859,8 @@ module aks_range_write
   `AKS_ASSERT_NEVER(blind_write_after_error_a, write_any && rule[write_idx].error)
   `AKS_ASSERT_HANDSHAKE(read_hold_a, read_valid_q, read_fire, {read_ctx_q, read_slot_q, read_q})
   `AKS_ASSERT(read_grant_open_a, read_any |-> read_open)
-  `AKS_ASSERT(read_granted_with_room_a,
-              read_any && op[read_idx].kind != RW_READ_ENTRY |-> port_room[op[read_idx].port])
+  `AKS_ASSERT(read_granted_with_room_a, read_any |-> port_room[op[read_idx].port])
+  `AKS_ASSERT(read_not_entry_a, read_valid_q |-> read_q.kind != RW_READ_ENTRY)
   `AKS_ASSERT_NEVER(entry_read_write_a, mod_push && report.kind == RW_READ_ENTRY)
   `AKS_ASSERT(take_available_a, grp_take_o |-> grp_avail_i)
   `AKS_ASSERT(take_grant_index_a, take_any |-> take_grant[take_idx])

@@ -6,8 +6,9 @@
 `include "aks_assert.svh"
 
 module aks_rs_id_pool #(
-    parameter  int unsigned ID_COUNT = 256,
-    localparam int unsigned ID_W     = $clog2(ID_COUNT)
+    parameter  int unsigned ID_COUNT   = 256,
+    parameter  int unsigned FREE_COUNT = ID_COUNT,
+    localparam int unsigned ID_W       = $clog2(ID_COUNT)
 ) (
     input  logic            clk_i,
     input  logic            rst_ni,
@@ -24,7 +25,8 @@ module aks_rs_id_pool #(
   // Free bitmap and prefetch register
   // --------------------------------------------------------------------------
   // A set bit marks a free ID. The prefetched ID is cleared from the bitmap when
-  // it is loaded, so find-first never offers it twice.
+  // it is loaded, so find-first never offers it twice. IDs from FREE_COUNT up
+  // are kept by the port for its own use and are never free here.
   logic [ID_COUNT-1:0] free_q, free_d;
   logic next_valid_q, next_valid_d;
   logic [ID_W-1:0] next_id_q, next_id_d;
@@ -62,7 +64,7 @@ module aks_rs_id_pool #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q       <= '1;
+      free_q       <= ID_COUNT'({FREE_COUNT{1'b1}});
       next_valid_q <= 1'b0;
       next_id_q    <= '0;
     end else begin
@@ -76,6 +78,8 @@ module aks_rs_id_pool #(
   // Assertions
   // --------------------------------------------------------------------------
   `AKS_ASSERT_STATIC(id_count_power_of_two_a, ID_COUNT == (1 << ID_W))
+  `AKS_ASSERT_STATIC(free_count_fits_a, FREE_COUNT > 0 && FREE_COUNT <= ID_COUNT)
+  `AKS_ASSERT(free_in_range_a, free_i |-> 32'(free_id_i) < FREE_COUNT)
   `AKS_ASSERT(take_when_avail_a, take_i |-> avail_o)
   `AKS_ASSERT(free_not_free_a, free_i |-> !free_q[free_id_i])
   `AKS_ASSERT(free_not_prefetched_a, free_i && next_valid_q |-> free_id_i != next_id_q)
@@ -96,7 +100,7 @@ module aks_rs_id_pool #(
   end
 
   `AKS_ASSERT(id_count_kept_a, $countones(free_q)
-              + 32'(next_valid_q) + 32'(outstanding_q) == ID_COUNT)
+              + 32'(next_valid_q) + 32'(outstanding_q) == FREE_COUNT)
 `endif
 
 endmodule

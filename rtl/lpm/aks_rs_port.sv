@@ -11,42 +11,50 @@ module aks_rs_port
     parameter int unsigned ID_COUNT     = 1 << AXI_ID_W,
     parameter int unsigned FIRST_DEPTH  = 8,
     parameter int unsigned GROUP_DEPTH  = 4,
-    parameter int unsigned UPDATE_DEPTH = 4
+    parameter int unsigned UPDATE_DEPTH = 4,
+    parameter int unsigned ENTRY_COUNT  = CONTEXT_COUNT
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // First-level requests, push semantics
-    input  logic                       fl_push_i,
-    input  lookup_req_t                fl_req_i,
-    output logic                       fl_ready_o,
+    input  logic                         fl_push_i,
+    input  lookup_req_t                  fl_req_i,
+    output logic                         fl_ready_o,
     // Group requests
-    input  logic                       grp_valid_i,
-    input  lookup_req_t                grp_req_i,
-    output logic                       grp_ready_o,
+    input  logic                         grp_valid_i,
+    input  lookup_req_t                  grp_req_i,
+    output logic                         grp_ready_o,
     // Update reads
-    input  logic                       upd_valid_i,
-    input  update_req_t                upd_req_i,
-    output logic                       upd_ready_o,
+    input  logic                         upd_valid_i,
+    input  update_req_t                  upd_req_i,
+    output logic                         upd_ready_o,
+    // Reads of e, push semantics, at most one per context
+    input  logic                         ent_push_i,
+    input  update_req_t                  ent_req_i,
     // AXI4 read address
-    output logic                       ar_valid_o,
-    input  logic                       ar_ready_i,
-    output logic        [AXI_ID_W-1:0] ar_id_o,
-    output logic        [  ADDR_W-1:0] ar_addr_o,
+    output logic                         ar_valid_o,
+    input  logic                         ar_ready_i,
+    output logic        [  AXI_ID_W-1:0] ar_id_o,
+    output logic        [    ADDR_W-1:0] ar_addr_o,
     // AXI4 read data
-    input  logic                       r_valid_i,
-    output logic                       r_ready_o,
-    input  logic        [AXI_ID_W-1:0] r_id_i,
-    input  logic        [  DATA_W-1:0] r_data_i,
-    input  logic        [         1:0] r_resp_i,
-    input  logic                       r_last_i,
+    input  logic                         r_valid_i,
+    output logic                         r_ready_o,
+    input  logic        [  AXI_ID_W-1:0] r_id_i,
+    input  logic        [    DATA_W-1:0] r_data_i,
+    input  logic        [           1:0] r_resp_i,
+    input  logic                         r_last_i,
     // Lookup response lane
-    output logic                       lk_rsp_valid_o,
-    output lookup_rsp_t                lk_rsp_o,
-    input  logic                       lk_rsp_ready_i,
+    output logic                         lk_rsp_valid_o,
+    output lookup_rsp_t                  lk_rsp_o,
+    input  logic                         lk_rsp_ready_i,
     // Update response lane
-    output logic                       up_rsp_valid_o,
-    output update_rsp_t                up_rsp_o,
-    input  logic                       up_rsp_ready_i
+    output logic                         up_rsp_valid_o,
+    output update_rsp_t                  up_rsp_o,
+    input  logic                         up_rsp_ready_i,
+    output logic                         up_rsp_urgent_o,
+    // First cycle of RVALID of a read of e, one cycle late
+    output logic                         e_shown_o,
+    output logic        [UTAG_CTX_W-1:0] e_shown_ctx_o
 );
 
   localparam int unsigned LABEL_W = (SLOT_W > UTAG_W) ? SLOT_W : UTAG_W;
@@ -56,6 +64,9 @@ module aks_rs_port
   localparam int unsigned QUEUE_UPDATE = 2;
   localparam int unsigned AR_W = AXI_ID_W + BEAT_W;
   localparam int unsigned R_W = AXI_ID_W + 2 + DATA_W;
+  localparam int unsigned POOL_COUNT = ID_COUNT - ENTRY_COUNT;
+  localparam int unsigned POOL_ID_W = $clog2(ID_COUNT);
+  localparam int unsigned ENTRY_BEAT_W = UTAG_CTX_W + 1 + DATA_W;
 
   // --------------------------------------------------------------------------
   // Request queues
@@ -119,6 +130,32 @@ module aks_rs_port
       .level_o     (update_level)
   );
 
+  // Reads of e wait in a queue of their own, which has a place for every
+  // context, so a push always lands
+  logic                                    entry_valid;
+  logic                                    entry_issue;
+  logic                                    entry_room;
+  update_req_t                             entry_head;
+  logic        [           UTAG_CTX_W-1:0] entry_ctx;
+  logic        [$clog2(ENTRY_COUNT+1)-1:0] entry_level;
+
+  aks_fifo #(
+      .WIDTH($bits(update_req_t)),
+      .DEPTH(ENTRY_COUNT)
+  ) u_entry_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(ent_push_i),
+      .push_ready_o(entry_room),
+      .push_data_i (ent_req_i),
+      .pop_valid_o (entry_valid),
+      .pop_ready_i (entry_issue),
+      .pop_data_o  (entry_head),
+      .level_o     (entry_level)
+  );
+
+  assign entry_ctx = entry_head.utag[UTAG_SLOT_W+:UTAG_CTX_W];
+
   // --------------------------------------------------------------------------
   // Arbitration and ID allocation
   // --------------------------------------------------------------------------
@@ -127,7 +164,9 @@ module aks_rs_port
   logic       [$clog2(QUEUE_COUNT)-1:0] grant_index;
   logic                                 arb_valid;
   logic                                 id_avail;
+  logic       [          POOL_ID_W-1:0] pool_id;
   logic       [           AXI_ID_W-1:0] issue_id;
+  logic       [           AXI_ID_W-1:0] entry_id;
   logic                                 ar_room;
   logic                                 issue;
   read_kind_e                           issue_kind;
@@ -153,24 +192,31 @@ module aks_rs_port
       .gnt_idx_o(grant_index)
   );
 
+  // The top ENTRY_COUNT IDs belong to the reads of e, one per context, and
+  // never enter the pool
   aks_rs_id_pool #(
-      .ID_COUNT(ID_COUNT)
+      .ID_COUNT  (ID_COUNT),
+      .FREE_COUNT(POOL_COUNT)
   ) u_id_pool (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .avail_o  (id_avail),
-      .id_o     (issue_id),
+      .id_o     (pool_id),
       .take_i   (issue),
       .free_i   (free),
-      .free_id_i(free_id)
+      .free_id_i(POOL_ID_W'(free_id))
   );
 
-  // Every term is registered state, so the AR register is loaded one cycle
-  // after the push
-  assign issue      = arb_valid && id_avail && ar_room;
-  assign first_pop  = issue && queue_grant[QUEUE_FIRST];
-  assign group_pop  = issue && queue_grant[QUEUE_GROUP];
-  assign update_pop = issue && queue_grant[QUEUE_UPDATE];
+  assign issue_id    = AXI_ID_W'(pool_id);
+  assign entry_id    = AXI_ID_W'(POOL_COUNT) + AXI_ID_W'(entry_ctx);
+
+  // A read of e takes the next AR ahead of every queue. Every term is
+  // registered state, so the AR register is loaded one cycle after the push.
+  assign entry_issue = entry_valid && ar_room;
+  assign issue       = arb_valid && id_avail && ar_room && !entry_valid;
+  assign first_pop   = issue && queue_grant[QUEUE_FIRST];
+  assign group_pop   = issue && queue_grant[QUEUE_GROUP];
+  assign update_pop  = issue && queue_grant[QUEUE_UPDATE];
 
   // Granted request
   always_comb begin
@@ -194,15 +240,21 @@ module aks_rs_port
   // --------------------------------------------------------------------------
   // ID table
   // --------------------------------------------------------------------------
-  read_kind_e               id_kind_q [ID_COUNT];
-  logic       [LABEL_W-1:0] id_label_q[ID_COUNT];
-  logic       [ LANE_W-1:0] id_lane_q [ID_COUNT];
+  // The table keeps a power-of-two size so that no read passes its end.
+  // Entries of the IDs of reads of e are never written.
+  read_kind_e               id_kind_q   [   ID_COUNT];
+  logic       [LABEL_W-1:0] id_label_q  [   ID_COUNT];
+  logic       [ LANE_W-1:0] id_lane_q   [   ID_COUNT];
+  logic       [ UTAG_W-1:0] entry_utag_q[ENTRY_COUNT];
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      id_kind_q[issue_id]  <= issue_kind;
-      id_label_q[issue_id] <= issue_label;
-      id_lane_q[issue_id]  <= issue_lane;
+      id_kind_q[pool_id]  <= issue_kind;
+      id_label_q[pool_id] <= issue_label;
+      id_lane_q[pool_id]  <= issue_lane;
+    end
+    if (entry_issue) begin
+      entry_utag_q[entry_ctx] <= entry_head.utag;
     end
   end
 
@@ -219,9 +271,9 @@ module aks_rs_port
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .accept_i   (1'b1),
-      .in_valid_i (issue),
+      .in_valid_i (issue || entry_issue),
       .in_ready_o (ar_room),
-      .in_data_i  ({issue_id, issue_beat}),
+      .in_data_i  (entry_issue ? {entry_id, entry_head.beat} : {issue_id, issue_beat}),
       .out_valid_o(ar_valid_o),
       .out_ready_i(ar_ready_i),
       .out_data_o (ar_data)
@@ -234,6 +286,13 @@ module aks_rs_port
   // --------------------------------------------------------------------------
   // R register slice
   // --------------------------------------------------------------------------
+  // A beat of a read of e is known by its ID and goes to a FIFO of its own,
+  // which has a place for every context, so it never waits behind lookup or
+  // update beats that wait for their lanes. RREADY is the slice's registered
+  // ready alone.
+  logic                r_entry;
+  logic                r_fire;
+  logic                r_held_q;
   logic                beat_valid;
   logic                beat_take;
   logic [     R_W-1:0] beat_data_packed;
@@ -247,7 +306,7 @@ module aks_rs_port
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .accept_i   (1'b1),
-      .in_valid_i (r_valid_i),
+      .in_valid_i (r_valid_i && !r_entry),
       .in_ready_o (r_ready_o),
       .in_data_i  ({r_id_i, r_resp_i, r_data_i}),
       .out_valid_o(beat_valid),
@@ -256,6 +315,63 @@ module aks_rs_port
   );
 
   assign {beat_id, beat_resp, beat_data} = beat_data_packed;
+
+  logic [POOL_ID_W-1:0] beat_pool_id;
+
+  assign beat_pool_id = POOL_ID_W'(beat_id);
+
+  assign r_entry = (r_id_i >= AXI_ID_W'(POOL_COUNT));
+  assign r_fire = r_valid_i && r_ready_o;
+
+  logic                             entry_beat_valid;
+  logic                             entry_beat_room;
+  logic                             entry_beat_take;
+  logic [         ENTRY_BEAT_W-1:0] entry_beat_in;
+  logic [         ENTRY_BEAT_W-1:0] entry_beat_packed;
+  logic [           UTAG_CTX_W-1:0] entry_beat_ctx;
+  logic                             entry_beat_error;
+  logic [               DATA_W-1:0] entry_beat_data;
+  logic [$clog2(ENTRY_COUNT+1)-1:0] entry_beat_level;
+  logic [           UTAG_CTX_W-1:0] r_entry_ctx;
+
+  assign r_entry_ctx   = UTAG_CTX_W'(r_id_i - AXI_ID_W'(POOL_COUNT));
+  assign entry_beat_in = {r_entry_ctx, r_resp_i != AXI_RESP_OKAY, r_data_i};
+
+  aks_fifo #(
+      .WIDTH(ENTRY_BEAT_W),
+      .DEPTH(ENTRY_COUNT)
+  ) u_entry_beats (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(r_fire && r_entry),
+      .push_ready_o(entry_beat_room),
+      .push_data_i (entry_beat_in),
+      .pop_valid_o (entry_beat_valid),
+      .pop_ready_i (entry_beat_take),
+      .pop_data_o  (entry_beat_packed),
+      .level_o     (entry_beat_level)
+  );
+
+  assign {entry_beat_ctx, entry_beat_error, entry_beat_data} = entry_beat_packed;
+
+  // First RVALID of a beat of a read of e, registered
+  logic                  e_shown_q;
+  logic [UTAG_CTX_W-1:0] e_shown_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_held_q      <= 1'b0;
+      e_shown_q     <= 1'b0;
+      e_shown_ctx_q <= '0;
+    end else begin
+      r_held_q      <= r_valid_i && !r_ready_o;
+      e_shown_q     <= r_valid_i && r_entry && !r_held_q;
+      e_shown_ctx_q <= r_entry_ctx;
+    end
+  end
+
+  assign e_shown_o     = e_shown_q;
+  assign e_shown_ctx_o = e_shown_ctx_q;
 
   // --------------------------------------------------------------------------
   // ID table read stage
@@ -286,9 +402,9 @@ module aks_rs_port
 
   always_ff @(posedge clk_i) begin
     if (free) begin
-      meta_kind_q  <= id_kind_q[beat_id];
-      meta_label_q <= id_label_q[beat_id];
-      meta_lane_q  <= id_lane_q[beat_id];
+      meta_kind_q  <= id_kind_q[beat_pool_id];
+      meta_label_q <= id_label_q[beat_pool_id];
+      meta_lane_q  <= id_lane_q[beat_pool_id];
       meta_data_q  <= beat_data;
       meta_error_q <= (beat_resp != AXI_RESP_OKAY);
     end
@@ -307,7 +423,23 @@ module aks_rs_port
   logic               rsp_accept;
   logic               meta_move;
 
-  assign rsp_accept = rsp_update_q ? up_rsp_ready_i : lk_rsp_ready_i;
+  // Update lane: a waiting beat of a read of e goes first, unless an update
+  // beat is already shown and not yet taken
+  logic               main_shown_q;
+  logic               entry_select;
+
+  assign entry_select = entry_beat_valid && !main_shown_q;
+  assign entry_beat_take = entry_select && up_rsp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_shown_q <= 1'b0;
+    end else begin
+      main_shown_q <= rsp_valid_q && rsp_update_q && !entry_select && !up_rsp_ready_i;
+    end
+  end
+
+  assign rsp_accept = rsp_update_q ? (up_rsp_ready_i && !entry_select) : lk_rsp_ready_i;
   assign rsp_load   = !rsp_valid_q || rsp_accept;
   assign meta_move  = meta_valid_q && rsp_load;
 
@@ -332,22 +464,29 @@ module aks_rs_port
     end
   end
 
-  assign lk_rsp_valid_o = rsp_valid_q && !rsp_update_q;
-  assign lk_rsp_o.slot  = rsp_label_q[SLOT_W-1:0];
-  assign lk_rsp_o.group = rsp_group_q;
-  assign lk_rsp_o.entry = entry_t'(rsp_entry_q);
-  assign lk_rsp_o.error = rsp_error_q;
+  assign lk_rsp_valid_o  = rsp_valid_q && !rsp_update_q;
+  assign lk_rsp_o.slot   = rsp_label_q[SLOT_W-1:0];
+  assign lk_rsp_o.group  = rsp_group_q;
+  assign lk_rsp_o.entry  = entry_t'(rsp_entry_q);
+  assign lk_rsp_o.error  = rsp_error_q;
 
-  assign up_rsp_valid_o = rsp_valid_q && rsp_update_q;
-  assign up_rsp_o.utag  = rsp_label_q[UTAG_W-1:0];
-  assign up_rsp_o.data  = rsp_data_q;
-  assign up_rsp_o.error = rsp_error_q;
+  assign up_rsp_valid_o  = entry_select || (rsp_valid_q && rsp_update_q);
+  assign up_rsp_o.utag   = entry_select ? entry_utag_q[entry_beat_ctx] : rsp_label_q[UTAG_W-1:0];
+  assign up_rsp_o.data   = entry_select ? entry_beat_data : rsp_data_q;
+  assign up_rsp_o.error  = entry_select ? entry_beat_error : rsp_error_q;
+  assign up_rsp_urgent_o = entry_beat_valid;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
   `AKS_ASSERT_STATIC(label_fits_a, LABEL_W == SLOT_W && LABEL_W == UTAG_W)
   `AKS_ASSERT_STATIC(id_count_fits_a, ID_COUNT <= (1 << AXI_ID_W))
+  `AKS_ASSERT_STATIC(entry_ids_fit_a, ENTRY_COUNT >= CONTEXT_COUNT && POOL_COUNT >= ENTRY_COUNT)
+  `AKS_ASSERT(entry_push_room_a, ent_push_i |-> entry_room)
+  `AKS_ASSERT(entry_beat_room_a, r_fire && r_entry |-> entry_beat_room)
+  `AKS_ASSERT(entry_first_a, entry_valid && ar_room |-> entry_issue && !issue)
+  `AKS_ASSERT(pool_id_range_a, issue |-> issue_id < AXI_ID_W'(POOL_COUNT))
+  `AKS_ASSERT(entry_ctx_known_a, ent_push_i |-> !$isunknown(ent_req_i))
   `AKS_ASSERT(first_push_room_a, fl_push_i |-> fl_ready_o)
   `AKS_ASSERT(first_ready_room_a, fl_ready_o == (32'(first_level) < FIRST_DEPTH))
   `AKS_ASSERT(group_ready_room_a, grp_ready_o == (32'(group_level) < GROUP_DEPTH))
@@ -358,6 +497,8 @@ module aks_rs_port
   `AKS_ASSERT(r_last_a, r_valid_i && r_ready_o |-> r_last_i)
   `AKS_ASSERT_HANDSHAKE(lk_rsp_hold_a, lk_rsp_valid_o, lk_rsp_ready_i, lk_rsp_o)
   `AKS_ASSERT_HANDSHAKE(up_rsp_hold_a, up_rsp_valid_o, up_rsp_ready_i, up_rsp_o)
+  `AKS_ASSERT(entry_lane_first_a,
+              entry_beat_valid && !main_shown_q |-> up_rsp_valid_o && entry_select)
   `AKS_ASSERT_KNOWN(ar_valid_known_a, ar_valid_o)
   `AKS_ASSERT(ar_fields_known_a, ar_valid_o |-> !$isunknown({ar_id_o, ar_addr_o}))
   `AKS_ASSERT_KNOWN(r_ready_known_a, r_ready_o)
@@ -366,17 +507,15 @@ module aks_rs_port
   `AKS_ASSERT_KNOWN(up_rsp_ready_known_a, up_rsp_ready_i)
   `AKS_ASSERT(lk_rsp_known_a, lk_rsp_valid_o |-> !$isunknown(lk_rsp_o))
   `AKS_ASSERT(up_rsp_known_a, up_rsp_valid_o |-> !$isunknown(up_rsp_o))
-  `AKS_ASSERT(id_entry_known_a, free |-> !$isunknown({id_kind_q[beat_id], id_label_q[beat_id],
-                                                      id_lane_q[beat_id]}))
+  `AKS_ASSERT(id_entry_known_a, free |-> !$isunknown({id_kind_q[beat_pool_id],
+                                                      id_label_q[beat_pool_id],
+                                                      id_lane_q[beat_pool_id]}))
 
 `ifndef AKS_ASSERT_OFF
   // Shadow of the ID state, kept apart from the pool. An ID is outstanding from
   // its issue until it is freed, and returned from its R handshake until then.
   logic [ID_COUNT-1:0] outstanding_q;
   logic [ID_COUNT-1:0] returned_q;
-  logic                r_fire;
-
-  assign r_fire = r_valid_i && r_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -386,12 +525,18 @@ module aks_rs_port
       if (issue) begin
         outstanding_q[issue_id] <= 1'b1;
       end
+      if (entry_issue) begin
+        outstanding_q[entry_id] <= 1'b1;
+      end
       if (free) begin
         outstanding_q[free_id] <= 1'b0;
         returned_q[free_id]    <= 1'b0;
       end
-      if (r_fire) begin
+      if (r_fire && !r_entry) begin
         returned_q[r_id_i] <= 1'b1;
+      end
+      if (r_fire && r_entry) begin
+        outstanding_q[r_id_i] <= 1'b0;
       end
     end
   end
@@ -418,6 +563,9 @@ module aks_rs_port
   end
 
   `AKS_ASSERT(issue_id_not_outstanding_a, issue |-> !outstanding_q[issue_id])
+  `AKS_ASSERT(entry_id_not_outstanding_a, entry_issue |-> !outstanding_q[entry_id])
+  `AKS_ASSERT(entry_places_a, 32'(entry_level) + 32'(entry_beat_level) + $countones
+              (outstanding_q[ID_COUNT-1:POOL_COUNT]) <= ENTRY_COUNT)
   `AKS_ASSERT(r_id_outstanding_a, r_fire |-> outstanding_q[r_id_i] && !returned_q[r_id_i])
   `AKS_ASSERT(free_id_returned_a, free |-> outstanding_q[free_id] && returned_q[free_id])
 `endif

@@ -15,10 +15,14 @@ module aks_rw_modify
     input  logic                            tag_we_i,
     input  logic        [   READ_TAG_W-1:0] tag_i,
     input  rw_read_t                        tag_read_i,
+    input  logic                            entry_we_i,
+    input  logic        [   READ_TAG_W-1:0] entry_tag_i,
+    input  rw_read_t                        entry_read_i,
     // Update read responses, one lane per port
     input  logic        [   PORT_COUNT-1:0] up_rsp_valid_i,
     input  update_rsp_t [   PORT_COUNT-1:0] up_rsp_i,
     output logic        [   PORT_COUNT-1:0] up_rsp_ready_o,
+    input  logic        [   PORT_COUNT-1:0] up_rsp_urgent_i,
     // Rules of the contexts
     input  rw_rule_t    [CONTEXT_COUNT-1:0] rule_i,
     // Outcome to the context
@@ -45,16 +49,42 @@ module aks_rw_modify
     if (tag_we_i) begin
       table_q[tag_i] <= tag_read_i;
     end
+    if (entry_we_i) begin
+      table_q[entry_tag_i] <= entry_read_i;
+    end
   end
 
   // --------------------------------------------------------------------------
   // Lane arbitration: one response per cycle, never stalled further
   // --------------------------------------------------------------------------
+  // A lane whose port holds a response of a read of e goes first, so that
+  // the response of e waits only for other reads of e
   logic                         lane_valid;
   logic        [PORT_COUNT-1:0] lane_gnt;
   logic        [    PORT_W-1:0] lane_idx;
+  logic        [PORT_COUNT-1:0] urgent_req;
+  logic                         urgent_any;
+  logic                         plain_any;
+  logic        [PORT_COUNT-1:0] urgent_gnt;
+  logic        [PORT_COUNT-1:0] plain_gnt;
+  logic        [    PORT_W-1:0] urgent_idx;
+  logic        [    PORT_W-1:0] plain_idx;
   logic                         m1_valid_q;
   update_rsp_t                  m1_rsp_q;
+
+  assign urgent_req = up_rsp_valid_i & up_rsp_urgent_i;
+
+  aks_rr_arb #(
+      .N(PORT_COUNT)
+  ) u_urgent_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (urgent_req),
+      .advance_i(1'b1),
+      .valid_o  (urgent_any),
+      .gnt_o    (urgent_gnt),
+      .gnt_idx_o(urgent_idx)
+  );
 
   aks_rr_arb #(
       .N(PORT_COUNT)
@@ -62,11 +92,15 @@ module aks_rw_modify
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (up_rsp_valid_i),
-      .advance_i(1'b1),
-      .valid_o  (lane_valid),
-      .gnt_o    (lane_gnt),
-      .gnt_idx_o(lane_idx)
+      .advance_i(!urgent_any),
+      .valid_o  (plain_any),
+      .gnt_o    (plain_gnt),
+      .gnt_idx_o(plain_idx)
   );
+
+  assign lane_valid = plain_any;
+  assign lane_gnt = urgent_any ? urgent_gnt : plain_gnt;
+  assign lane_idx = urgent_any ? urgent_idx : plain_idx;
 
   assign up_rsp_ready_o = lane_gnt;
 
@@ -233,6 +267,9 @@ module aks_rw_modify
     if (tag_we_i) begin
       tag_valid_d[tag_i] = 1'b1;
     end
+    if (entry_we_i) begin
+      tag_valid_d[entry_tag_i] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -249,6 +286,10 @@ module aks_rw_modify
   `AKS_ASSERT(response_has_tag_a, m1_valid_q |-> tag_valid_q[m1_tag])
   `AKS_ASSERT(response_tag_range_a, m1_valid_q |-> m1_rsp_q.utag[UTAG_W-1:READ_TAG_W] == '0)
   `AKS_ASSERT_NEVER(tag_reused_a, tag_we_i && tag_valid_q[tag_i])
+  `AKS_ASSERT_NEVER(entry_tag_reused_a, entry_we_i && tag_valid_q[entry_tag_i])
+  `AKS_ASSERT_NEVER(two_tag_writes_a, tag_we_i && entry_we_i && tag_i == entry_tag_i)
+  `AKS_ASSERT(entry_tag_kind_a, entry_we_i |-> entry_read_i.kind == RW_READ_ENTRY)
+  `AKS_ASSERT(urgent_first_a, urgent_req != '0 |-> (lane_gnt & urgent_req) != '0)
   `AKS_ASSERT(entry_read_one_lane_a, m1_valid_q && m1_read.kind == RW_READ_ENTRY |-> $onehot
                                      (m1_read.lanes))
   `AKS_ASSERT(push_has_strobe_a, push_valid_o |-> push_write_o.strobe != '0)

@@ -37,10 +37,11 @@ bind aks_cpl_buf aks_cov_cpl_buf u_cov_cpl_buf (
 );
 
 bind aks_rs_port aks_cov_rs_port u_cov_rs_port (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .arb_valid_i(arb_valid),
-    .id_avail_i (id_avail)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .arb_valid_i  (arb_valid),
+    .id_avail_i   (id_avail),
+    .entry_issue_i(entry_issue)
 );
 
 bind aks_rw_issue aks_cov_rw_issue u_cov_rw_issue (
@@ -65,11 +66,15 @@ bind aks_rw_context aks_cov_rw_context u_cov_rw_context (
 );
 
 bind aks_range_write aks_cov_range_write u_cov_range_write (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .ctx_busy_i   (ctx_busy),
-    .rsv_req_i    (rsv_req),
-    .q_rsv_ready_i(q_rsv_ready_i)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ctx_busy_i      (ctx_busy),
+    .rsv_req_i       (rsv_req),
+    .q_rsv_ready_i   (q_rsv_ready_i),
+    .write_feasible_i(write_feasible),
+    .write_gnt_i     (write_gnt),
+    .up_rsp_valid_i  (up_rsp_valid_i),
+    .up_rsp_urgent_i (up_rsp_urgent_i)
 );
 
 bind aks_ctrl_status aks_cov_ctrl_status u_cov_ctrl_status (

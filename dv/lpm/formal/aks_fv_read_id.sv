@@ -90,39 +90,47 @@ module aks_fv_read_id
     end
   end
 
+  // The port keeps as many IDs again for reads of e, which this proof
+  // leaves out: no read of e is pushed and none of their IDs returns
   aks_rs_port #(
-      .ID_COUNT    (ID_COUNT),
+      .ID_COUNT    (2 * ID_COUNT),
+      .ENTRY_COUNT (ID_COUNT),
       .FIRST_DEPTH (QUEUE_DEPTH),
       .GROUP_DEPTH (QUEUE_DEPTH),
       .UPDATE_DEPTH(QUEUE_DEPTH)
   ) u_port (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .fl_push_i     (fl_push_i),
-      .fl_req_i      (fl_req),
-      .fl_ready_o    (fl_ready_o),
-      .grp_valid_i   (grp_valid_i),
-      .grp_req_i     (grp_req),
-      .grp_ready_o   (grp_ready),
-      .upd_valid_i   (upd_valid_i),
-      .upd_req_i     (upd_req),
-      .upd_ready_o   (upd_ready),
-      .ar_valid_o    (ar_valid),
-      .ar_ready_i    (ar_ready_i),
-      .ar_id_o       (ar_id),
-      .ar_addr_o     (ar_addr),
-      .r_valid_i     (r_valid_i),
-      .r_ready_o     (r_ready),
-      .r_id_i        (AXI_ID_W'(r_id_i)),
-      .r_data_i      (r_data),
-      .r_resp_i      (r_error_i ? AXI_RESP_SLVERR : AXI_RESP_OKAY),
-      .r_last_i      (1'b1),
-      .lk_rsp_valid_o(lk_rsp_valid),
-      .lk_rsp_o      (lk_rsp),
-      .lk_rsp_ready_i(lk_rsp_ready_i),
-      .up_rsp_valid_o(up_rsp_valid),
-      .up_rsp_o      (up_rsp),
-      .up_rsp_ready_i(up_rsp_ready_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fl_push_i      (fl_push_i),
+      .fl_req_i       (fl_req),
+      .fl_ready_o     (fl_ready_o),
+      .grp_valid_i    (grp_valid_i),
+      .grp_req_i      (grp_req),
+      .grp_ready_o    (grp_ready),
+      .upd_valid_i    (upd_valid_i),
+      .upd_req_i      (upd_req),
+      .upd_ready_o    (upd_ready),
+      .ent_push_i     (1'b0),
+      .ent_req_i      ('0),
+      .ar_valid_o     (ar_valid),
+      .ar_ready_i     (ar_ready_i),
+      .ar_id_o        (ar_id),
+      .ar_addr_o      (ar_addr),
+      .r_valid_i      (r_valid_i),
+      .r_ready_o      (r_ready),
+      .r_id_i         (AXI_ID_W'(r_id_i)),
+      .r_data_i       (r_data),
+      .r_resp_i       (r_error_i ? AXI_RESP_SLVERR : AXI_RESP_OKAY),
+      .r_last_i       (1'b1),
+      .lk_rsp_valid_o (lk_rsp_valid),
+      .lk_rsp_o       (lk_rsp),
+      .lk_rsp_ready_i (lk_rsp_ready_i),
+      .up_rsp_valid_o (up_rsp_valid),
+      .up_rsp_o       (up_rsp),
+      .up_rsp_ready_i (up_rsp_ready_i),
+      .up_rsp_urgent_o(),
+      .e_shown_o      (),
+      .e_shown_ctx_o  ()
   );
 
   // --------------------------------------------------------------------------
@@ -285,7 +293,7 @@ module aks_fv_read_id
   // --------------------------------------------------------------------------
   // These tie the shadow to the port's queues, slices, ID table and pool, so
   // that the properties below close by induction.
-  localparam int unsigned INVARIANT_COUNT = 8;
+  localparam int unsigned INVARIANT_COUNT = 9;
   localparam int unsigned AR_W = AXI_ID_W + BEAT_W;
   localparam int unsigned R_W = AXI_ID_W + 2 + DATA_W;
 
@@ -481,6 +489,13 @@ module aks_fv_read_id
     end
     invariant[7] &= (expect_count != '0) || (wait_q == '0);
     invariant[7] &= (32'(wait_q) + (u_port.rsp_valid_q ? 0 : u_port.meta_valid_q ? 1 : 2)) <= 2;
+
+    // The IDs of the reads of e stay out of the pool, and their queues are empty
+    for (int id = ID_COUNT; id < 2 * ID_COUNT; id++) begin
+      invariant[8] &= !u_port.u_id_pool.free_q[id];
+    end
+    invariant[8] &= !u_port.u_id_pool.next_valid_q || (32'(u_port.u_id_pool.next_id_q) < ID_COUNT);
+    invariant[8] &= (u_port.u_entry_queue.level_q == '0) && (u_port.u_entry_beats.level_q == '0);
   end
 
   // --------------------------------------------------------------------------

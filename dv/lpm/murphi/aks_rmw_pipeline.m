@@ -12,11 +12,13 @@
 -- Commands come from a scripted FIFO chosen at reset.
 --
 -- Blind writes (fill, pointer and collapse) go through a blind queue of their
--- own, which AW and W take ahead of the write queue.
+-- own, which AW and W take ahead of the write queue. Fill writes go first for
+-- the context whose read of e was answered first.
 --
 -- Scope left out: the write queues of the ports are one queue, and so are
--- the blind queues. A read of e takes a write-buffer entry, which the RTL
--- does not need. Lookups are not modelled. Two contexts stand for four. Memory errors and
+-- the blind queues. A read of e takes a write-buffer entry and a place in
+-- the update read queue, which the RTL does not need, because it has a
+-- queue and AXI IDs of its own at each port. Lookups are not modelled. Two contexts stand for four. Memory errors and
 -- group exhaustion are left to the message-level model, as are the epoch
 -- tracker and the default route.
 
@@ -114,7 +116,7 @@ type
     hz_q     : boolean;
     ctx      : array[CtxId] of Context;
     rr       : CtxId;
-    rrw      : CtxId;                    -- blind write arbiter
+    first    : CtxId;                    -- context whose fill goes first
     wb       : array[WbId] of WbEntry;
     at_mem   : array[WbId] of boolean;   -- read accepted by the memory
     arq      : array[ArqIdx] of WbId;
@@ -356,6 +358,10 @@ ruleset r: WbSel; b: MwSel; aw: boolean do
       n.rsp.wb := r;
       n.rsp.data := s.mem[s.wb[r].beat];
       n.at_mem[r] := false;
+      -- An answered read of e puts its context behind the other
+      if s.wb[r].beat = BT_F0 & s.ctx[s.wb[r].ctx].phase = PH_READ_E then
+        n.first := (s.wb[r].ctx + 1) % NCTX;
+      end;
     end;
 
     -- Modify stage, one beat per cycle, never stalls
@@ -481,10 +487,10 @@ ruleset r: WbSel; b: MwSel; aw: boolean do
       n.arq_n := s.arq_n - 1;
     end;
 
-    -- Blind fill write of one context, round robin
+    -- Blind fill write of one context, by the order of their reads of e
     picked := NCTX;
     for step: CtxId do
-      c := (s.rrw + step) % NCTX;
+      c := (s.first + step) % NCTX;
       if picked = NCTX & s.ctx[c].phase != PH_IDLE & s.ctx[c].blind then
         alias y: s.ctx[c] do
           for bt: Beat do
@@ -501,9 +507,6 @@ ruleset r: WbSel; b: MwSel; aw: boolean do
           end;
         end;
       end;
-    end;
-    if picked != NCTX then
-      n.rrw := (picked + 1) % NCTX;
     end;
 
     -- Read of one context, round robin, group beats first
@@ -690,7 +693,7 @@ ruleset scenario: 0..2 do
       idle_ctx(s.ctx[c]);
     end;
     s.rr := 0;
-    s.rrw := 0;
+    s.first := 0;
     s.bq_n := 0;
     for k: WbId do
       s.wb[k].st := WB_FREE;

@@ -1400,7 +1400,10 @@
   // ==========================================================================
   // Stalled read data and a failed delete
   // ==========================================================================
-  // Every read ID of one port outstanding with its R channel stalled
+  // Every pool ID of one port outstanding with its R channel stalled, then a
+  // read of e on that port, which has an ID of its own
+  localparam int unsigned POOL_IDS = 256 - CONTEXT_COUNT;
+
   task automatic test_update_id_exhaustion();
     logic            [ 3:0] vrf;
     logic            [31:0] dest;
@@ -1425,8 +1428,8 @@
       update_send(index % STREAMS, vrf, dest);
     end
     start = cycle;
-    while (u_update_monitor.reads_outstanding[port] < 256 && cycle - start < 20_000) @(posedge clk);
-    if (u_update_monitor.reads_outstanding[port] < 256) begin
+    while (u_update_monitor.reads_outstanding[port] < POOL_IDS && cycle - start < 20_000) @(posedge clk);
+    if (u_update_monitor.reads_outstanding[port] < POOL_IDS) begin
       tb_error($sformatf(
                "only %0d reads outstanding on port %0d with its R channel held (%0d keys for it)",
                u_update_monitor.reads_outstanding[port],
@@ -1435,7 +1438,8 @@
                ));
     end
 
-    // An update that needs the held port waits as well
+    // A range update that needs the held port waits as well, and the read of e
+    // of a group-creating add on that port is issued
     for (int index = 0; index < 32; index++) begin
       dest = ip(10, 91, index, 0);
       if (update_port(update_table_beat(vrf, dest)) == port) begin
@@ -1443,8 +1447,15 @@
         break;
       end
     end
+    for (int index = 0; index < 32; index++) begin
+      dest = ip(10, 92, index, 0);
+      if (update_port(update_table_beat(vrf, dest)) == port) begin
+        update_add(vrf, dest | 32'd64, 26);
+        break;
+      end
+    end
     update_run(3_000);
-    if (u_update_monitor.reads_outstanding[port] != 256) begin
+    if (u_update_monitor.reads_outstanding[port] != POOL_IDS + 1) begin
       tb_error($sformatf("%0d reads outstanding on port %0d while held", u_update_monitor.reads_outstanding[port], port
                ));
     end
@@ -1478,14 +1489,14 @@
 
     // First-level reads alone until the port has no free ID
     start = cycle;
-    while (u_update_monitor.reads_outstanding[port] < 256 && cycle - start < 20_000) begin
+    while (u_update_monitor.reads_outstanding[port] < POOL_IDS && cycle - start < 20_000) begin
       dest = ip(10, 90, $urandom_range(255), $urandom_range(255));
       if (update_port(update_table_beat(vrf, dest)) != port) continue;
       update_send(0, vrf, dest);
       update_run(4);
     end
     update_run(200);
-    if (u_update_monitor.reads_outstanding[port] != 256) begin
+    if (u_update_monitor.reads_outstanding[port] != POOL_IDS) begin
       tb_error($sformatf("%0d reads outstanding on port %0d", u_update_monitor.reads_outstanding[port], port));
     end
 
@@ -1880,6 +1891,10 @@
   task automatic test_update_random(int unsigned command_count);
     logic [3:0] vrfs[$];
     logic [31:0] slash24s[$];
+    // The run's length follows its random draw of wide commands, seen from
+    // 1.3 to 2.1 million cycles, so the cycle watchdog is set above that.
+    // The watchdog on lookup progress still stops a hang.
+    if (watchdog_cycles < 3_000_000) watchdog_cycles = 3_000_000;
     update_start();
     vrfs.push_back(update_vrf(0));
     if (VRFS > 1) vrfs.push_back(update_vrf(9));

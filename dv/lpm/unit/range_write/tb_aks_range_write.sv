@@ -42,62 +42,67 @@ module tb_aks_range_write
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  logic                                          cmd_valid;
-  cmd_t                                          cmd;
-  logic                                          cmd_ready;
-  logic                                          st_room;
-  logic                                          st_reserve;
-  logic                                          st_push;
-  status_t                                       status;
-  dflt_route_t [      VRF_MAX-1:0]               default_route;
-  logic                                          dflt_we;
-  logic        [        VRF_W-1:0]               dflt_vrf;
-  dflt_route_t                                   dflt;
-  logic                                          upd_valid;
-  logic        [       PORT_W-1:0]               upd_port;
-  update_req_t                                   upd_req;
-  logic        [   PORT_COUNT-1:0]               upd_ready;
-  logic        [   PORT_COUNT-1:0]               up_rsp_valid;
-  update_rsp_t [   PORT_COUNT-1:0]               up_rsp;
-  logic        [   PORT_COUNT-1:0]               up_rsp_ready;
-  logic        [   PORT_COUNT-1:0][AXI_ID_W-1:0] awid;
-  logic        [   PORT_COUNT-1:0][  ADDR_W-1:0] awaddr;
-  logic        [   PORT_COUNT-1:0][         7:0] awlen;
-  logic        [   PORT_COUNT-1:0][         2:0] awsize;
-  logic        [   PORT_COUNT-1:0][         1:0] awburst;
-  logic        [   PORT_COUNT-1:0]               awvalid;
-  logic        [   PORT_COUNT-1:0]               awready;
-  logic        [   PORT_COUNT-1:0][  DATA_W-1:0] wdata;
-  logic        [   PORT_COUNT-1:0][  STRB_W-1:0] wstrb;
-  logic        [   PORT_COUNT-1:0]               wlast;
-  logic        [   PORT_COUNT-1:0]               wvalid;
-  logic        [   PORT_COUNT-1:0]               wready;
-  logic        [   PORT_COUNT-1:0][AXI_ID_W-1:0] bid;
-  logic        [   PORT_COUNT-1:0][         1:0] bresp;
-  logic        [   PORT_COUNT-1:0]               bvalid;
-  logic        [   PORT_COUNT-1:0]               bready;
-  logic                                          grp_avail;
-  logic        [      GROUP_W-1:0]               grp_id;
-  logic                                          grp_take;
-  logic                                          grp_exhausted;
-  logic                                          rw_free_valid;
-  logic        [      GROUP_W-1:0]               rw_free_group;
-  logic                                          rw_free_ready;
-  logic                                          ep_free_valid;
-  logic        [      GROUP_W-1:0]               ep_free_group;
-  logic                                          ep_free_ready;
-  logic                                          q_rsv_valid;
-  logic                                          q_rsv_ready;
-  logic                                          q_rsv_release;
-  logic                                          q_push_valid;
-  logic                                          q_push_marker;
-  logic        [      GROUP_W-1:0]               q_push_group;
-  logic                                          q_marker_done;
-  logic                                          lost_group;
-  logic                                          idle;
-  logic                                          alloc_ready;
-  logic        [GROUP_COUNT_W-1:0]               groups_free;
-  logic        [GROUP_COUNT_W-1:0]               groups_allocated;
+  logic                                            cmd_valid;
+  cmd_t                                            cmd;
+  logic                                            cmd_ready;
+  logic                                            st_room;
+  logic                                            st_reserve;
+  logic                                            st_push;
+  status_t                                         status;
+  dflt_route_t [      VRF_MAX-1:0]                 default_route;
+  logic                                            dflt_we;
+  logic        [        VRF_W-1:0]                 dflt_vrf;
+  dflt_route_t                                     dflt;
+  logic                                            upd_valid;
+  logic        [       PORT_W-1:0]                 upd_port;
+  update_req_t                                     upd_req;
+  logic        [   PORT_COUNT-1:0]                 upd_ready;
+  logic        [   PORT_COUNT-1:0]                 up_rsp_valid;
+  update_rsp_t [   PORT_COUNT-1:0]                 up_rsp;
+  logic        [   PORT_COUNT-1:0]                 up_rsp_ready;
+  logic                                            ent_valid;
+  logic        [       PORT_W-1:0]                 ent_port;
+  update_req_t                                     ent_req;
+  logic        [   PORT_COUNT-1:0]                 e_shown;
+  logic        [   PORT_COUNT-1:0][UTAG_CTX_W-1:0] e_shown_ctx;
+  logic        [   PORT_COUNT-1:0][  AXI_ID_W-1:0] awid;
+  logic        [   PORT_COUNT-1:0][    ADDR_W-1:0] awaddr;
+  logic        [   PORT_COUNT-1:0][           7:0] awlen;
+  logic        [   PORT_COUNT-1:0][           2:0] awsize;
+  logic        [   PORT_COUNT-1:0][           1:0] awburst;
+  logic        [   PORT_COUNT-1:0]                 awvalid;
+  logic        [   PORT_COUNT-1:0]                 awready;
+  logic        [   PORT_COUNT-1:0][    DATA_W-1:0] wdata;
+  logic        [   PORT_COUNT-1:0][    STRB_W-1:0] wstrb;
+  logic        [   PORT_COUNT-1:0]                 wlast;
+  logic        [   PORT_COUNT-1:0]                 wvalid;
+  logic        [   PORT_COUNT-1:0]                 wready;
+  logic        [   PORT_COUNT-1:0][  AXI_ID_W-1:0] bid;
+  logic        [   PORT_COUNT-1:0][           1:0] bresp;
+  logic        [   PORT_COUNT-1:0]                 bvalid;
+  logic        [   PORT_COUNT-1:0]                 bready;
+  logic                                            grp_avail;
+  logic        [      GROUP_W-1:0]                 grp_id;
+  logic                                            grp_take;
+  logic                                            grp_exhausted;
+  logic                                            rw_free_valid;
+  logic        [      GROUP_W-1:0]                 rw_free_group;
+  logic                                            rw_free_ready;
+  logic                                            ep_free_valid;
+  logic        [      GROUP_W-1:0]                 ep_free_group;
+  logic                                            ep_free_ready;
+  logic                                            q_rsv_valid;
+  logic                                            q_rsv_ready;
+  logic                                            q_rsv_release;
+  logic                                            q_push_valid;
+  logic                                            q_push_marker;
+  logic        [      GROUP_W-1:0]                 q_push_group;
+  logic                                            q_marker_done;
+  logic                                            lost_group;
+  logic                                            idle;
+  logic                                            alloc_ready;
+  logic        [GROUP_COUNT_W-1:0]                 groups_free;
+  logic        [GROUP_COUNT_W-1:0]                 groups_allocated;
 
   aks_range_write #(
       .VRF_COUNT(VRF_COUNT)
@@ -121,9 +126,15 @@ module tb_aks_range_write
       .upd_port_o      (upd_port),
       .upd_req_o       (upd_req),
       .upd_ready_i     (upd_ready),
+      .ent_valid_o     (ent_valid),
+      .ent_port_o      (ent_port),
+      .ent_req_o       (ent_req),
       .up_rsp_valid_i  (up_rsp_valid),
       .up_rsp_i        (up_rsp),
       .up_rsp_ready_o  (up_rsp_ready),
+      .up_rsp_urgent_i ('0),
+      .e_shown_i       (e_shown),
+      .e_shown_ctx_i   (e_shown_ctx),
       .m_axi_awid_o    (awid),
       .m_axi_awaddr_o  (awaddr),
       .m_axi_awlen_o   (awlen),
@@ -282,6 +293,7 @@ module tb_aks_range_write
   } read_t;
 
   read_t read_pending[PORT_COUNT][$];
+  bit    entry_tag   [int unsigned];
   int    lane_wait[PORT_COUNT];
   int    reads_in_flight = 0;
 
@@ -289,6 +301,8 @@ module tb_aks_range_write
     if (!rst_n) begin
       upd_ready    <= '0;
       up_rsp_valid <= '0;
+      e_shown      <= '0;
+      entry_tag.delete();
       for (int p = 0; p < PORT_COUNT; p++) begin
         read_pending[p].delete();
         lane_wait[p] = 0;
@@ -316,6 +330,26 @@ module tb_aks_range_write
         reads_in_flight++;
       end
 
+      // Reads of e, pushed without a ready, each marked when its response is
+      // first shown
+      e_shown <= '0;
+      if (ent_valid) begin
+        read_t request;
+        check(ent_port == port_of_address({ent_req.beat, 5'd0}), $sformatf(
+              "read of e of beat %h on port %0d", ent_req.beat, ent_port));
+        request.utag  = ent_req.utag;
+        request.beat  = ent_req.beat;
+        request.due   = cycle + SCHED_REQ_CYCLES + draw_latency() + SCHED_RSP_CYCLES;
+        request.error = 1'b0;
+        if (rd_fail_count > 0 && ent_req.beat == rd_fail_beat) begin
+          request.error = 1'b1;
+          rd_fail_count--;
+        end
+        entry_tag[int'(ent_req.utag)] = 1;
+        read_pending[ent_port].push_back(request);
+        reads_in_flight++;
+      end
+
       // Response lanes, reordered among the reads that are due
       for (int p = 0; p < PORT_COUNT; p++) begin
         if (up_rsp_valid[p] && up_rsp_ready[p]) begin
@@ -338,6 +372,11 @@ module tb_aks_range_write
             read_pending[p].delete(pick);
             up_rsp_valid[p] <= 1'b1;
             up_rsp[p].utag  <= item.utag;
+            if (entry_tag.exists(int'(item.utag))) begin
+              entry_tag.delete(int'(item.utag));
+              e_shown[p]     <= 1'b1;
+              e_shown_ctx[p] <= item.utag[UTAG_SLOT_W+:UTAG_CTX_W];
+            end
             up_rsp[p].data  <= item.error ? {8{32'hDEAD_BEEF}} : mem_read(item.beat);
             up_rsp[p].error <= item.error;
           end
