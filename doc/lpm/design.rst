@@ -983,3 +983,45 @@ the changed RTL, each to a pass:
 The following were not run on the changed RTL: make equiv-synth and make
 exhaustion-full. The cases of section 4.5 whose bound is above the target are listed
 in dv/lpm/known_issues.txt.
+
+12.3 Release 1.1
+----------------
+
+Release 1.1 is the RTL that the BUILD register reports as version 0x0101.
+It adds to the RTL of section 12.2 a queue, four AXI IDs and a response
+FIFO of their own for the reads of e at each read port, urgent lanes at the
+modify stage, and the order of blind writes by the first RVALID of each
+context's read of e (sections 2.2, 4.3 and 4.5). The worked update latency
+bound is 63 cycles in its worst case, within the target of 64. The
+following were run on this RTL, each to a pass:
+
+* make lint-lpm and make elab-lpm.
+* make test-lpm: every unit and top-level test of both builds in both
+  simulators, with update_bound_fill and update_bound_reads, and
+  static_group on the RTL of the macro build. update_random on seed 134 in
+  Verilator ran 2.04 million cycles, past the cycle watchdog of 2 million,
+  and passed once its watchdog was raised to 3 million, for the reason
+  given in the test's source. It was run again, with the tests that read
+  the BUILD register, after the version was set.
+* make coverage-lpm, with the cover points of the new arbitration.
+* make formal-lpm: every proof and assertion run, with the read port proved
+  with its IDs of reads of e kept out of the pool.
+* The four rows of make mutants-lpm whose lines moved (M02, M07, M09 and
+  M16), each killed.
+* make model, with the pipeline model of section 10.2 changed to order the
+  fills by the answer of each context's read of e.
+* make synth, make pnr and make equiv-synth for both tops at full size.
+
+make synth and make pnr ran on the RTL before the version field of BUILD
+was set to 0x0101, which is the only difference. make equiv-synth ran on
+the final RTL.
+
+The following were not run or not checked on this RTL:
+
+* make ci as a whole, and the mutants other than the four rows above.
+* make exhaustion-full.
+* Gate-level simulation of the routed netlists, as for release 1.0.
+* The path of reads of e in the read port has no formal proof, and is
+  checked in simulation only.
+* The change has no entry yet in the Aksu-LPM Design Review.
+

@@ -9,7 +9,7 @@ The table below lists the blocks.
 
 | Block    | Function                                                                      | Status         |
 |----------|-------------------------------------------------------------------------------|----------------|
-| Aksu-LPM | IPv4 longest-prefix match at one lookup per clock, with hitless route updates | Release 1.0    |
+| Aksu-LPM | IPv4 longest-prefix match at one lookup per clock, with hitless route updates | Release 1.1    |
 | Aksu-ACL | Multi-field ACL classifier with hitless rule update                           | Release 1.0    |
 
 ## Repository layout
@@ -126,21 +126,22 @@ Software sees the block through the register header
 
 ### Release
 
-Aksu-LPM is at release 1.0; the BUILD register reads version 0x0100. Both tops were
-synthesized, placed and routed whole at full size by `make pnr`, and their
-figures are in the measured results below. What was run for the release and
-what was not is listed in doc/lpm/design.rst, section 12.1. The range-write
-engine has changed since then, and the figures below are those of the
-changed RTL (doc/lpm/design.rst, section 12.2), measured by the testbench
-on the shared bus-functional models of dv/common, whose random stimulus
-differs from that of the release testbench.
+Aksu-LPM is at release 1.1; the BUILD register reads version 0x0101. It
+gives the reads of e their own queue, AXI IDs and response FIFO at each read
+port and orders the fill writes by when each command's read of e was
+answered, so the worked update latency bound is within the target in every
+case. Both tops were synthesized, placed and routed whole at full size by
+`make pnr`, and their figures are in the measured results below. What was
+run for the release and what was not is listed in doc/lpm/design.rst,
+section 12.3.
 
 ### Features
 
 - One key per clock over one stream, or over two independent streams with 16
   VRF tables selected per key, results in key order per stream.
 - DIR-24-8 table in external memory over four 256-bit AXI4 masters with an
-  address interleave, 256 read IDs per port and out-of-order responses.
+  address interleave, 256 read IDs per port (four of them for the reads of
+  e) and out-of-order responses.
 - Hitless add and delete commands through AXI4-Lite: up to four commands in
   flight with a range hazard check, depth-compare read-modify-write with
   WSTRB, group creation with fill before publish, collapse of uniform groups
@@ -163,31 +164,33 @@ make target that measured each.
 | The same, aks_lpm_vrf, one stream alone | 0.98 | 0.9985 to 0.9988 | `make test` (throughput_one) |
 | The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9988 | `make test` (update_throughput, update_throughput_one) |
 | Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 12 | `make test` (latency) |
-| Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 33 to 36 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
-| The same, two and four group-creating adds pushed back to back, single / vrf | 64 | 35 / 34 | `make test` (update_fill_overlap) |
-| The same, four group-creating adds whose fills start in one cycle, single / vrf | 64 | 57 / 57 | `make test` (update_fill_aligned) |
-| The same, beside range updates of the other three contexts whose every read changes its beat, single / vrf | 64 | 47 / 48 | `make test` (update_fill_contention) |
-| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +266 / +397 ps | `make synth` |
-| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1333 / +1958 ps | `make pnr` |
-| The same, vrf | 0 ps | +1328 / +1960 ps | `make pnr` |
-| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +64.1 / +16.7 ps | `make pnr` |
-| The same, vrf | 0 ps | +62.8 / +21.3 ps | `make pnr` |
+| Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 29 to 30 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
+| The same, two and four group-creating adds pushed back to back, single / vrf | 64 | 29 / 29 | `make test` (update_fill_overlap) |
+| The same, four group-creating adds whose fills start in one cycle, single / vrf | 64 | 53 / 53 | `make test` (update_fill_aligned) |
+| The same, beside range updates of the other three contexts whose every read changes its beat, single / vrf | 64 | 33 / 33 | `make test` (update_fill_contention) |
+| The same, responses of e held behind lookup beats of one completion-buffer bank while three other adds fill, single / vrf | 64 | 53 / 53 | `make test` (update_bound_fill) |
+| The same, read of e on a port whose lookup queues are busy while the other contexts' reads wait there, single / vrf | 64 | 29 to 30 / 29 to 30 | `make test` (update_bound_reads) |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +574 / +444 ps | `make synth` |
+| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1394 / +1975 ps | `make pnr` |
+| The same, vrf | 0 ps | +1237 / +1938 ps | `make pnr` |
+| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +62.6 / +21.0 ps | `make pnr` |
+| The same, vrf | 0 ps | +65.0 / +18.2 ps | `make pnr` |
 | Unrouted nets and router DRC violations, single / vrf | 0 | 0 and 0 / 0 and 0 | `make pnr` |
-| Standard cells after routing, single / vrf | | 234,234 / 239,129 | `make pnr` |
-| Standard-cell area, single / vrf | | 32,513 / 33,377 µm² | `make pnr` |
+| Standard cells after routing, single / vrf | | 248,780 / 268,275 | `make pnr` |
+| Standard-cell area, single / vrf | | 34,823 / 37,084 µm² | `make pnr` |
 | Macros, each top | | 14 (6,445 µm²) | `make pnr` |
-| Core utilization, single / vrf | | 49.6% / 49.1% | `make pnr` |
-| Routed wire length, single / vrf | | 1.26 m / 1.25 m | `make pnr` |
+| Core utilization, single / vrf | | 48.7% / 49.8% | `make pnr` |
+| Routed wire length, single / vrf | | 1.38 m / 1.48 m | `make pnr` |
 | Routed netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make pnr` |
+| Synthesized netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make equiv-synth` |
 | static_group and reset from X on the synthesized netlist, single / vrf | pass | pass / pass | `make pnr` |
 | Line / branch coverage of the RTL | 90% | 98.8% / 96.8% | `make coverage` |
-| Mutants killed, of 30 | 28, at most two waived | 28 killed, 2 waived | `make mutants` |
+| Mutants killed, of 30 | 28, at most two waived | 28 killed, 2 waived on the RTL of section 12.2; the four rows on moved lines killed on this RTL | `make mutants` |
 
-The design's bound on the update latency is above the target in two cases
-that the design review worked through and no test runs: three other
-group-creating adds filling while the read of e is held in the R path, and
-the read of e held behind other contexts' update reads while lookups keep a
-port's lookup queues busy (update_bound in dv/lpm/known_issues.txt).
+The design's worked bound on the update latency is 63 cycles beyond the
+memory latencies in its worst case, three other adds filling ahead of an
+add whose response of e and theirs showed RVALID together (doc/lpm/design.rst,
+section 4.5).
 
 ### Known issues
 
