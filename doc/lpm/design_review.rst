@@ -186,3 +186,90 @@ No.  Failing case                                    Severity         Fix       
      after its context's error would hold its place                   or without a write.
      for good.
 ===  ==============================================  ===============  ============================================  ========================================
+
+5 Reads of e and Blind-Write Order
+==================================
+
+Release 1.1 gave the reads of e an AXI ID, a queue and a response FIFO of
+their own at each read port, served urgent lanes first at the modify stage,
+and ordered blind writes by the first RVALID of each context's read of e
+(Aksu-LPM Microarchitecture, sections 2.2, 4.3 and 4.5). The change was
+reviewed against the requirements, the Aksu-LPM Interface Specification and
+the microarchitecture by working concrete cases through them. The faults
+found are listed in the table below.
+
+===  ==============================================  ===============  ============================================  ========================================
+No.  Failing case                                    Severity         Fix                                           Covered by
+===  ==============================================  ===============  ============================================  ========================================
+24   A range add in context 0 shows update beats U0  Target missed    Keep update beats off the lookup path. After  to be added
+     to U3 on all four update lanes at cycle r, and                   the ID stage, steer them into an update FIFO
+     the modify stage takes U0. Adds in contexts 1                    per port with a place for every update read
+     to 3 have their responses of e accepted on                       the port can have outstanding (32), so a
+     ports 1 to 3 at r, behind U1 to U3. Port 0's                     beat held at the modify stage never holds
+     response register takes U0', and its ID stage                    the response register. Section 2.4 then
+     holds the beat of lookup K, whose first RVALID                   counts the bank waits that remain in the
+     was at r - 1 and whose bank is free. The                         path.
+     urgent lanes take U1, U2, U3, e1, e2 and e3 in
+     cycles r + 1 to r + 6, so U0' is taken at
+     r + 7 and K reaches the response register six
+     cycles late. K is unblocked as section 10 of
+     the Interface Specification defines it, and
+     its result is valid at L + 18. Round robin
+     over all four lanes takes U0' at r + 4
+     (L + 15). Further update beats on ports 1 to 3
+     and a bank conflict for K raise it to L + 24.
+25   At one read port the first-level, group and     Inconsistent     State the bound as two round-robin grants     to be added
+     update queues all wait from cycle t. Round      text             plus one per read of e issued while the
+     robin grants the group queue at t and the                        queue waits (six in all, because each
+     update queue at t + 1, and a read of e pushed                    context has one read of e at most), and make
+     at t + 1 takes the AR at t + 2. The                              the assertion count the same.
+     first-level queue issues at t + 3 after being
+     passed over three times. Section 2.2 has an
+     assertion that a waiting queue is passed over
+     at most twice, and also lets a read of e pass
+     a lookup once. With ARREADY low while four
+     commands start, four reads of e and two grants
+     pass it.
+26   AWREADY of port 3 is held low. Add X in         Inconsistent     State the bound, in section 4.3 and in its    to be added
+     context 0 reports its response of e first and   text             assertion, only over cycles in which the
+     fills, and its first four quads fill the blind                   waiting write has room in every blind queue
+     queue of port 3, so its fifth quad has no                        it needs.
+     room. Context 1, behind X, runs collapsing
+     deletes whose e, changed group beats and
+     collapse write all sit on ports 0 to 2. The
+     arbiter orders only contexts that can write,
+     so each collapse write is granted, and each
+     new delete reports its e behind X again.
+     Context 1 passes the waiting quad with the
+     blind writes of several commands, against the
+     stated bound of one command per context (27
+     grants) and its assertion.
+===  ==============================================  ===============  ============================================  ========================================
+
+The following were worked and hold. The uncontended pipeline of section 4.5
+recounts to 29 cycles, because the response of e enters its FIFO in the cycle
+of its first RVALID, so the budget of 30 is safe and agrees with the measured
+29 to 30. A read of e takes the next AR with an ID that is always free, and
+only re-reads of e can be ahead of it. Behind lookup beats that want one bank,
+a response of e waits at most five cycles on the bus (three lost bank grants
+and two cycles for room in the R slice), within the six that section 4.5
+allows. Four adds whose responses of e show RVALID in one cycle on four ports
+are taken off the bus one cycle apart, so the first fill starts at most two
+cycles late and the last add ends 29 cycles beyond the pipeline, within the 33
+of the worked bound. On one port the responses of e are serialized on the bus,
+and the last add ends 24 cycles beyond the pipeline. In the mixed cases of
+section 4.5 the waits of an add and the fills ahead of it overlap as stated,
+and no case worked exceeded 63 cycles. Every command that writes blind reads e
+first, a re-read only moves its context to the back, and a context ahead that
+cannot write is skipped, so the order cannot hang. The ID ranges of sections
+1.1, 2.3, 5.4 and 9 of the Interface Specification agree, and no ID is reused
+before its R beat is accepted. The queue and the response FIFO of reads of e
+cannot overflow, because each context has at most one read of e outstanding,
+and the FIFO place keeps the deadlock rule of the microarchitecture. SLVERR on
+a read of e or on a re-read, a fill or pointer write error and a reset in mid-
+operation give the outcomes of sections 3 and 8.2 of the Interface
+Specification. At the modify stage a non-urgent lane waits at most nine
+cycles, and the stage still takes one response per cycle. A lookup is passed
+over once per read of e, and at one update every 400 cycles the reads of e
+take a negligible share of the AR cycles, so the throughput target is
+unaffected.
