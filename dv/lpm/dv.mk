@@ -43,6 +43,7 @@ LPM_UPDATE_TESTS := \
   single:update_fill_contention:149:sim \
   single:update_bound_fill:152:sim \
   single:update_bound_reads:153:sim \
+  single:lookup_latency_urgent:156:sim \
   single:update_group_queue_full:148:sim \
   single:update_random:119:sim \
   single:update_model_u1:120:sim \
@@ -77,6 +78,7 @@ LPM_UPDATE_TESTS := \
   vrf:update_fill_contention:249:sim \
   vrf:update_bound_fill:252:sim \
   vrf:update_bound_reads:253:sim \
+  vrf:lookup_latency_urgent:256:sim \
   vrf:update_group_queue_full:248:sim \
   vrf:update_random:219:sim \
   vrf:update_model_u1:220:sim \
@@ -116,7 +118,9 @@ LPM_UPDATE_TESTS := \
   single:update_bound_fill:154:verilator \
   single:update_bound_reads:155:verilator \
   vrf:update_bound_fill:254:verilator \
-  vrf:update_bound_reads:255:verilator
+  vrf:update_bound_reads:255:verilator \
+  single:lookup_latency_urgent:157:verilator \
+  vrf:lookup_latency_urgent:257:verilator
 
 LPM_TESTS := \
   single:static_direct:1:sim \

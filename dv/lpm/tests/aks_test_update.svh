@@ -2899,6 +2899,131 @@
     update_finish();
   endtask
 
+  // A short add shows update beats on ports 1 to 3 in the same cycle, and one
+  // on port 0 a cycle later. Three group-creating adds have their reads of e
+  // answered on ports 1 to 3 at about the same time, so those lanes turn
+  // urgent while a direct-entry lookup on port 0 waits behind the update
+  // beat of port 0. The answers of the reads of e and of the lookup are
+  // swept over the rounds. Every read is checked to have issued before its
+  // answer cycle, so that each round runs the case.
+  task automatic test_lookup_latency_urgent();
+    localparam int unsigned ROUNDS = 32;
+    logic            [ 3:0] vrf;
+    logic            [31:0] range;
+    logic            [31:0] prefix;
+    logic            [31:0] dest;
+    logic            [31:0] lookups    [$];
+    longint unsigned        beat;
+    longint unsigned        answer;
+    longint unsigned        sent;
+    longint unsigned        planned    [$];
+    longint                 excess;
+    longint                 worst;
+    int unsigned            next_range;
+    int unsigned            next_add;
+    int unsigned            entry_delay;
+    int unsigned            lookup_delay;
+    int unsigned            measured;
+    bit                     found;
+    update_start();
+    set_full_rate();
+    mem_latency_mode = LATENCY_FIXED;
+    mem_latency_min = 60;
+    mem_latency_max = 60;
+    vrf = update_vrf(10);
+
+    // Direct entries for the lookups, whose beats are on port 0
+    update_add(vrf, ip(50, 0, 0, 0), 16);
+    u_host.wait_commands();
+    for (int unsigned index = 0; index < 32; index++) begin
+      dest = ip(50, 0, 0, 0) | 32'(index << 11);
+      if (update_port(update_table_beat(vrf, dest)) == 0) lookups.push_back(dest);
+    end
+    update_run(200);
+
+    scoreboard.log_latency = 1;
+    mem_log_reads = 1;
+    worst = 0;
+    measured = 0;
+    next_add = 0;
+    next_range = 0;
+    for (int unsigned round = 0; round < ROUNDS; round++) begin
+      entry_delay = round % 4;
+      lookup_delay = 1 + (round / 4) % 4;
+      answer = cycle + 300;
+      planned.delete();
+      mem_read_log.delete();
+
+      // Short add over eight beats. A context keeps four first-level reads
+      // outstanding, so its fifth beat is read once one of the first four is
+      // answered. The range is picked with its fifth beat on port 0, and the
+      // beat of the first four on port 0 is answered early.
+      do begin
+        range = ip(20, next_range, 0, 0);
+        next_range++;
+      end while (update_port(update_table_beat(vrf, range | 32'(4 << 11))) != 0);
+      for (int unsigned index = 0; index < 5; index++) begin
+        beat = update_table_beat(vrf, range | 32'(index << 11));
+        if (index == 4) mem_read_due_once[beat] = answer + 1;
+        else if (update_port(beat) == 0) mem_read_due_once[beat] = answer - 30;
+        else mem_read_due_once[beat] = answer;
+        planned.push_back(beat);
+      end
+      update_add(vrf, range, 18);
+
+      // Group-creating adds with their reads of e on ports 1 to 3
+      for (int unsigned port = 1; port < PORT_COUNT; port++) begin
+        prefix = bound_dest(vrf, 30, port, next_add) | 32'($urandom_range(2047));
+        beat = update_table_beat(vrf, prefix);
+        mem_read_due_once[beat] = answer + entry_delay;
+        planned.push_back(beat);
+        update_add(vrf, prefix, $urandom_range(25, 32));
+      end
+
+      // The lookup, sent once every read above has issued
+      while (cycle < answer - 40) @(posedge clk);
+      dest = lookups[round % lookups.size()] | 32'($urandom_range(2047));
+      beat = update_table_beat(vrf, dest);
+      mem_read_due_once[beat] = answer + lookup_delay;
+      sent = cycle;
+      update_send(0, vrf, dest);
+      while (cycle < answer) @(posedge clk);
+      foreach (planned[index]) begin
+        if (mem_read_due_once.exists(planned[index])) begin
+          tb_error($sformatf("round %0d: beat 0x%0h was not read before its answer cycle", round, planned[index]));
+        end
+      end
+      u_host.wait_commands();
+      update_run(100);
+
+      // Latency beyond the lookup's own first-level read
+      found = 0;
+      foreach (scoreboard.latency_log[index]) begin
+        if (scoreboard.latency_log[index].key[31:0] != dest || scoreboard.latency_log[index].accept_cycle < sent) continue;
+        foreach (mem_read_log[read]) begin
+          if (mem_read_log[read].beat != beat || mem_read_log[read].start_cycle < sent) continue;
+          excess = scoreboard.latency_log[index].result_cycle - scoreboard.latency_log[index].accept_cycle -
+              mem_read_log[read].latency;
+          found = 1;
+          measured++;
+          if (excess > worst) worst = excess;
+          if (excess > 16) begin
+            tb_error($sformatf("round %0d: lookup of %s took %0d cycles beyond its memory latency of %0d", round,
+                               address_text(dest), excess, mem_read_log[read].latency));
+          end
+          break;
+        end
+        break;
+      end
+      if (!found) tb_error($sformatf("round %0d: the lookup of %s was not timed", round, address_text(dest)));
+      scoreboard.latency_log.delete();
+    end
+    $display("FIGURE lookup_latency_urgent lookups=%0d worst_beyond_memory=%0d limit=16", measured, worst);
+    scoreboard.log_latency = 0;
+    mem_log_reads = 0;
+    update_finish();
+  endtask
+
   // Worst add of the rounds whose read of e is answered before the range
   // adds' group reads, and of those where it is answered after them
   function automatic void print_contention_rounds();
@@ -3067,6 +3192,7 @@
       "update_fill_contention": test_update_fill_contention();
       "update_bound_fill": test_update_bound_fill();
       "update_bound_reads": test_update_bound_reads();
+      "lookup_latency_urgent": test_lookup_latency_urgent();
       "update_group_queue_full": test_update_group_queue_full();
       "update_throughput": test_update_throughput(STREAMS);
       "update_throughput_one": test_update_throughput(1);
