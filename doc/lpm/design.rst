@@ -138,14 +138,17 @@ aks_read_sched holds one aks_rs_port per memory port. Each port has three
 flop FIFOs: first-level requests (8 entries), group requests (4) and update
 reads (4). Their ready outputs come from the registered FIFO levels. A
 round-robin arbiter picks a queue, and a read issues when a queue is
-granted, an ID is available and the AR register slice has room. An
-assertion checks that a waiting queue is passed over at most twice.
+granted, an ID is available and the AR register slice has room.
 
 Reads of e, including the re-read after a failed pointer or collapse write,
 have a fourth FIFO of four entries, one per context, so their push needs no
 ready. A waiting read of e takes the next AR ahead of the three queues.
 Each command of a context issues at most one, so their share of a port's
-AR cycles is small, and a lookup is passed over at most once per read of e.
+AR cycles is small. A waiting queue is therefore passed over by at most two
+round-robin grants, plus one for every read of e issued while it waits.
+While ARREADY is held low, all four contexts can have a read of e waiting,
+and a first-level queue can then be passed over six times. An assertion
+counts both kinds of pass and checks this bound.
 
 The ID pool (aks_rs_id_pool) keeps a 256-bit free vector and one prefetched
 ID in a register, refilled by a find-first tree. IDs 252 to 255 are never
@@ -376,12 +379,17 @@ e first showed RVALID, as reported on e_shown. An order register (older_q,
 4 x 4 bits) is updated on each report: the reported context goes behind
 every other, and contexts reported in one cycle are ordered by number.
 Among the contexts that can write, the one that no other is ahead of is
-granted. Every command that writes blind reads e first, so while a blind
-write waits, each other context passes it with the blind writes of at most
-one command (eight quads and a pointer write, or one collapse write), 27
-grants in all. Assertions check that the order stays total, that no
-context ahead is passed over, and the bound of 27. An add whose response of
-e was held in the R path is thus not also the last to fill.
+granted. Every command that writes blind reads e first, and a new read of e
+puts its context behind every context already reported. A waiting blind
+write is thus passed by the blind writes of at most one command of each
+other context (eight quads and a pointer write, or one collapse write), 27
+grants in all, counted over the cycles in which it has room in every blind
+queue it needs. A write without room is not ordered against the others, so
+under AW backpressure on its port the contexts behind it can pass it with
+several commands each. Assertions check that the order stays total, that
+no context ahead is passed over, and the bound of 27 over those cycles. An
+add whose response of e was held in the R path is thus not also the last to
+fill.
 
 The write stage moves in the next cycle into the blind queues, one of four
 entries for each port. A quad is pushed into all four in the same cycle.

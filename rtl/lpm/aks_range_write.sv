@@ -827,7 +827,9 @@ module aks_range_write
   `AKS_ASSERT(pushed_as_counted_a, owed_writes_q == staged_writes)
 
   // A waiting blind write is passed over by at most one command's blind
-  // writes of each other context: eight quads and one pointer write
+  // writes of each other context: eight quads and one pointer write. Only
+  // cycles in which it has room are counted, because a write without room
+  // is not ordered and can be passed by any number of writes to other ports.
   localparam int unsigned BLIND_PASS_MAX = (CONTEXT_COUNT - 1) * (GROUP_BEATS / QUAD_BEATS + 1);
 
   logic [CONTEXT_COUNT-1:0][5:0] write_passed_q;
@@ -837,9 +839,9 @@ module aks_range_write
       write_passed_q <= '0;
     end else begin
       for (int c = 0; c < CONTEXT_COUNT; c++) begin
-        if (!write_feasible[c] || write_gnt[c]) begin
+        if (!(op_valid[c] && op[c].write) || write_gnt[c]) begin
           write_passed_q[c] <= '0;
-        end else if (write_any) begin
+        end else if (write_feasible[c] && write_any) begin
           write_passed_q[c] <= write_passed_q[c] + 1'b1;
         end
       end

@@ -541,16 +541,23 @@ module aks_rs_port
     end
   end
 
-  // A waiting queue is passed over by at most QUEUE_COUNT - 1 issues
-  logic [QUEUE_COUNT-1:0][1:0] passed_q;
+  // A waiting queue is passed over by at most QUEUE_COUNT - 1 round-robin
+  // grants plus every read of e issued while it waits
+  logic [QUEUE_COUNT-1:0][7:0] passed_q;
+  logic [QUEUE_COUNT-1:0][7:0] entry_passed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      passed_q <= '0;
+      passed_q       <= '0;
+      entry_passed_q <= '0;
     end else begin
       for (int q = 0; q < QUEUE_COUNT; q++) begin
         if (!queue_request[q] || (issue && queue_grant[q])) begin
-          passed_q[q] <= '0;
+          passed_q[q]       <= '0;
+          entry_passed_q[q] <= '0;
+        end else if (entry_issue) begin
+          passed_q[q]       <= passed_q[q] + 1'b1;
+          entry_passed_q[q] <= entry_passed_q[q] + 1'b1;
         end else if (issue) begin
           passed_q[q] <= passed_q[q] + 1'b1;
         end
@@ -559,7 +566,7 @@ module aks_rs_port
   end
 
   for (genvar q = 0; q < QUEUE_COUNT; q++) begin : g_fair
-    `AKS_ASSERT(queue_not_starved_a, 32'(passed_q[q]) < QUEUE_COUNT)
+    `AKS_ASSERT(queue_not_starved_a, 32'(passed_q[q]) <= QUEUE_COUNT - 1 + 32'(entry_passed_q[q]))
   end
 
   `AKS_ASSERT(issue_id_not_outstanding_a, issue |-> !outstanding_q[issue_id])
