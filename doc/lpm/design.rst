@@ -249,6 +249,15 @@ margin. The slice at 6 + L keeps the read port's lane select out of the
 done-bit decode, whose fan-out covers every slot of a bank. The latency test
 checks it on every unblocked direct-entry lookup.
 
+An update beat that waits at the modify stage holds its port's response
+register, and a lookup beat behind it waits in the ID stage. The modify
+stage takes beats in the order in which their lanes showed them (section
+4.3), so the update beat is taken after at most three others, and the
+lookup reaches its result at L + 15 at worst. Each further update beat
+ahead of the lookup on the same port can add up to four cycles. The test
+lookup_latency_urgent holds such a beat while three lanes are urgent and
+measures L + 15.
+
 2.5 Slot occupancy
 ------------------
 
@@ -411,11 +420,15 @@ blind queue of its beat's port, and a quad in all four, counting the write
 held in the write stage.
 
 The modify stage (aks_rw_modify) takes one update response per cycle and
-registers it. Lanes flagged urgent are served first, round robin among
-them, and the others round robin otherwise, so a response of e waits only
-for responses of e of other ports and for update beats already shown ahead
-of them. It applies the
-context's rule to the lanes of the command's range only, so a neighbouring
+registers it. Beats are taken in the order in which their lanes showed
+them, and among beats shown in the same cycle the lanes flagged urgent go
+first. An order register (ahead_q, 4 x 4 bits) puts each newly shown beat
+behind every beat still waiting. A beat is thus passed over by at most one
+beat of each other lane, three in all, and assertions check this bound and
+that the order stays total. Serving urgent lanes first without this order
+would let an update beat wait behind three update beats and three responses
+of e while it holds its port's response register and the lookup behind it.
+The stage applies the context's rule to the lanes of the command's range only, so a neighbouring
 group pointer in the same beat is neither changed nor listed for a visit.
 The outcome is registered in the next cycle: the report to the context (read
 error, changed, count of entries deeper than 24, the groups found, and the
@@ -498,9 +511,9 @@ follows.
   beat, unless responses of e of other ports go first. The wait is therefore
   at most six cycles when the other contexts have no response of e at the
   modify stage.
-* Response of e at the modify stage. Urgent lanes go first, so it waits for
-  an update beat already shown on its own lane and for the responses of e of
-  other ports, each with at most one update beat shown ahead of it.
+* Response of e at the modify stage. It waits for an update beat already
+  shown on its own lane, and each of the two waits for at most one beat of
+  each other lane shown before it, so the wait is at most seven cycles.
 * Fill and pointer writes. They share their arbiter, their stage and the
   blind queues only with the blind writes of other contexts. With AWREADY
   and WREADY high a blind queue is emptied one entry per cycle, so its room
@@ -554,12 +567,12 @@ update_latency_40, 250  Adds one or two at a time under lookup traffic         2
 update_throughput       Adds beside 100,000 keys at one key per cycle          29 to 30
 update_fill_aligned     Four adds whose reads of e are answered in one cycle   53
 update_fill_overlap     Two and four adds back to back at latency 100          29
-update_fill_contention  Three range adds beside each add, their group reads    33
+update_fill_contention  Three range adds beside each add, their group reads    38
                         answered around the read of e
 update_bound_fill       Lookup beats of one bank on all four ports ahead of    53
                         the response of e of one add or of all four, and the
                         other adds' reads of e answered 1 to 24 cycles later
-update_bound_reads      Lookups on both lookup queues of the port of e, and    29 to 30
+update_bound_reads      Lookups on both lookup queues of the port of e, and    29 to 31
                         three contexts' group reads waiting there
 ======================  =====================================================  ========
 
@@ -1033,3 +1046,27 @@ The following were not run or not checked on this RTL:
   checked in simulation only.
 * The change has no entry yet in the Aksu-LPM Design Review.
 
+
+12.4 Changes after release 1.1
+------------------------------
+
+The review of release 1.1 (Aksu-LPM Design Review, section 5) led to three
+changes. The modify stage takes update beats in the order in which their
+lanes showed them (section 4.3), which brings a lookup behind a waiting
+update beat within the lookup latency target. The pass-over bounds of the
+read queues (section 2.2) and of the blind writes (section 4.3) were
+restated, and their assertions changed to match. The BUILD register still
+reports 0x0101. The following were run on this RTL, each to a pass:
+
+* make lint-lpm and make elab-lpm.
+* The sim runs of every update test, latency, throughput and
+  lookup_latency_urgent of both builds, and the unit test of the
+  range-write engine.
+* In Verilator, lookup_latency_urgent, update_bound_fill, update_bound_reads,
+  update_fill_contention and throughput of both builds.
+
+Before the change of the modify stage, lookup_latency_urgent measured 17
+cycles beyond the memory latency in both builds and both simulators, and
+every update test of aks_lpm_single passed with the two new assertions.
+make synth, make pnr, make coverage-lpm, make formal-lpm, make mutants-lpm
+and the rest of make test-lpm were not run on this RTL.

@@ -201,16 +201,16 @@ found are listed in the table below.
 ===  ==============================================  ===============  ============================================  ========================================
 No.  Failing case                                    Severity         Fix                                           Covered by
 ===  ==============================================  ===============  ============================================  ========================================
-24   A range add in context 0 shows update beats U0  Target missed    Keep update beats off the lookup path. After  to be added
-     to U3 on all four update lanes at cycle r, and                   the ID stage, steer them into an update FIFO
-     the modify stage takes U0. Adds in contexts 1                    per port with a place for every update read
-     to 3 have their responses of e accepted on                       the port can have outstanding (32), so a
-     ports 1 to 3 at r, behind U1 to U3. Port 0's                     beat held at the modify stage never holds
-     response register takes U0', and its ID stage                    the response register. Section 2.4 then
-     holds the beat of lookup K, whose first RVALID                   counts the bank waits that remain in the
-     was at r - 1 and whose bank is free. The                         path.
-     urgent lanes take U1, U2, U3, e1, e2 and e3 in
-     cycles r + 1 to r + 6, so U0' is taken at
+24   A range add in context 0 shows update beats U0  Target missed    The modify stage takes beats in the order in  lookup_latency_urgent, both builds and
+     to U3 on all four update lanes at cycle r, and                   which their lanes showed them, and urgent     both simulators (17 before the fix, 15
+     the modify stage takes U0. Adds in contexts 1                    lanes go first only among beats shown in one  after), with latency, update_bound_fill,
+     to 3 have their responses of e accepted on                       cycle (section 4.3 of the                     update_bound_reads and
+     ports 1 to 3 at r, behind U1 to U3. Port 0's                     microarchitecture). A beat is passed over at  lane_wait_bound_a.
+     response register takes U0', and its ID stage                    most three times, so U0' is taken by r + 4
+     holds the beat of lookup K, whose first RVALID                   and K finishes at L + 15. The update FIFO of
+     was at r - 1 and whose bank is free. The                         32 places was not built because of its size.
+     urgent lanes take U1, U2, U3, e1, e2 and e3 in                   Each further update beat ahead of K on port
+     cycles r + 1 to r + 6, so U0' is taken at                        0 can still add four cycles.
      r + 7 and K reaches the response register six
      cycles late. K is unblocked as section 10 of
      the Interface Specification defines it, and
@@ -218,11 +218,11 @@ No.  Failing case                                    Severity         Fix       
      over all four lanes takes U0' at r + 4
      (L + 15). Further update beats on ports 1 to 3
      and a bank conflict for K raise it to L + 24.
-25   At one read port the first-level, group and     Inconsistent     State the bound as two round-robin grants     to be added
-     update queues all wait from cycle t. Round      text             plus one per read of e issued while the
-     robin grants the group queue at t and the                        queue waits (six in all, because each
-     update queue at t + 1, and a read of e pushed                    context has one read of e at most), and make
-     at t + 1 takes the AR at t + 2. The                              the assertion count the same.
+25   At one read port the first-level, group and     Inconsistent     State the bound as two round-robin grants     queue_not_starved_a in every top-level
+     update queues all wait from cycle t. Round      text             plus one per read of e issued while the       test. update_random and most other
+     robin grants the group queue at t and the                        queue waits, and make the assertion count     update tests hold ARREADY low in 10% of
+     update queue at t + 1, and a read of e pushed                    both kinds of pass.                           cycles. No test holds it low while four
+     at t + 1 takes the AR at t + 2. The                                                                            commands start.
      first-level queue issues at t + 3 after being
      passed over three times. Section 2.2 has an
      assertion that a waiting queue is passed over
@@ -230,11 +230,11 @@ No.  Failing case                                    Severity         Fix       
      a lookup once. With ARREADY low while four
      commands start, four reads of e and two grants
      pass it.
-26   AWREADY of port 3 is held low. Add X in         Inconsistent     State the bound, in section 4.3 and in its    to be added
-     context 0 reports its response of e first and   text             assertion, only over cycles in which the
-     fills, and its first four quads fill the blind                   waiting write has room in every blind queue
-     queue of port 3, so its fifth quad has no                        it needs.
-     room. Context 1, behind X, runs collapsing
+26   AWREADY of port 3 is held low. Add X in         Inconsistent     State the bound, in section 4.3 and in its    blind_wait_bound_a in every top-level
+     context 0 reports its response of e first and   text             assertion, only over cycles in which the      test. update_random and most other
+     fills, and its first four quads fill the blind                   waiting write has room in every blind queue   update tests hold AWREADY low in 10% of
+     queue of port 3, so its fifth quad has no                        it needs.                                     cycles. No test holds one port's AWREADY
+     room. Context 1, behind X, runs collapsing                                                                     low for long.
      deletes whose e, changed group beats and
      collapse write all sit on ports 0 to 2. The
      arbiter orders only contexts that can write,

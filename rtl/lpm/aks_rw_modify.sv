@@ -55,54 +55,74 @@ module aks_rw_modify
   end
 
   // --------------------------------------------------------------------------
-  // Lane arbitration: one response per cycle, never stalled further
+  // Lane arbitration: one response per cycle, oldest shown beat first
   // --------------------------------------------------------------------------
-  // A lane whose port holds a response of a read of e goes first, so that
-  // the response of e waits only for other reads of e
-  logic                         lane_valid;
-  logic        [PORT_COUNT-1:0] lane_gnt;
-  logic        [    PORT_W-1:0] lane_idx;
-  logic        [PORT_COUNT-1:0] urgent_req;
-  logic                         urgent_any;
-  logic                         plain_any;
-  logic        [PORT_COUNT-1:0] urgent_gnt;
-  logic        [PORT_COUNT-1:0] plain_gnt;
-  logic        [    PORT_W-1:0] urgent_idx;
-  logic        [    PORT_W-1:0] plain_idx;
-  logic                         m1_valid_q;
-  update_rsp_t                  m1_rsp_q;
+  // Beats are taken in the order in which their lanes showed them, so a beat
+  // is passed over by at most one beat of each other lane. An update beat
+  // waiting here holds its port's response register and any lookup behind
+  // it. Among beats shown in the same cycle, lanes holding a response of e
+  // go first.
+  logic                                         lane_valid;
+  logic        [PORT_COUNT-1:0]                 lane_gnt;
+  logic        [    PORT_W-1:0]                 lane_idx;
+  logic        [PORT_COUNT-1:0]                 shown_q;
+  logic        [PORT_COUNT-1:0]                 arrived;
+  logic        [PORT_COUNT-1:0][PORT_COUNT-1:0] ahead_q;
+  logic        [PORT_COUNT-1:0][PORT_COUNT-1:0] ahead_d;
+  logic                                         m1_valid_q;
+  update_rsp_t                                  m1_rsp_q;
 
-  assign urgent_req = up_rsp_valid_i & up_rsp_urgent_i;
+  // A beat is new when its lane showed nothing or had its beat taken
+  assign arrived = up_rsp_valid_i & ~shown_q;
 
-  aks_rr_arb #(
-      .N(PORT_COUNT)
-  ) u_urgent_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (urgent_req),
-      .advance_i(1'b1),
-      .valid_o  (urgent_any),
-      .gnt_o    (urgent_gnt),
-      .gnt_idx_o(urgent_idx)
-  );
+  always_comb begin
+    ahead_d = ahead_q;
+    for (int a = 0; a < PORT_COUNT; a++) begin
+      for (int b = 0; b < PORT_COUNT; b++) begin
+        if (a != b && arrived[a] && arrived[b]) begin
+          ahead_d[a][b] = (up_rsp_urgent_i[a] && !up_rsp_urgent_i[b])
+                          || ((up_rsp_urgent_i[a] == up_rsp_urgent_i[b]) && (a < b));
+        end else if (a != b && arrived[b]) begin
+          ahead_d[a][b] = 1'b1;
+        end else if (a != b && arrived[a]) begin
+          ahead_d[a][b] = 1'b0;
+        end
+      end
+    end
+  end
 
-  aks_rr_arb #(
-      .N(PORT_COUNT)
-  ) u_lane_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (up_rsp_valid_i),
-      .advance_i(!urgent_any),
-      .valid_o  (plain_any),
-      .gnt_o    (plain_gnt),
-      .gnt_idx_o(plain_idx)
-  );
+  always_comb begin
+    lane_gnt = '0;
+    lane_idx = '0;
+    for (int c = 0; c < PORT_COUNT; c++) begin
+      logic older;
+      older = 1'b0;
+      for (int a = 0; a < PORT_COUNT; a++) begin
+        older = older || (up_rsp_valid_i[a] && ahead_d[a][c]);
+      end
+      if (up_rsp_valid_i[c] && !older) begin
+        lane_gnt[c] = 1'b1;
+        lane_idx    = PORT_W'(c);
+      end
+    end
+  end
 
-  assign lane_valid = plain_any;
-  assign lane_gnt = urgent_any ? urgent_gnt : plain_gnt;
-  assign lane_idx = urgent_any ? urgent_idx : plain_idx;
-
+  assign lane_valid     = (up_rsp_valid_i != '0);
   assign up_rsp_ready_o = lane_gnt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_q <= '0;
+      for (int a = 0; a < PORT_COUNT; a++) begin
+        for (int b = 0; b < PORT_COUNT; b++) begin
+          ahead_q[a][b] <= (a < b);
+        end
+      end
+    end else begin
+      shown_q <= up_rsp_valid_i & ~lane_gnt;
+      ahead_q <= ahead_d;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,7 +309,20 @@ module aks_rw_modify
   `AKS_ASSERT_NEVER(entry_tag_reused_a, entry_we_i && tag_valid_q[entry_tag_i])
   `AKS_ASSERT_NEVER(two_tag_writes_a, tag_we_i && entry_we_i && tag_i == entry_tag_i)
   `AKS_ASSERT(entry_tag_kind_a, entry_we_i |-> entry_read_i.kind == RW_READ_ENTRY)
-  `AKS_ASSERT(urgent_first_a, urgent_req != '0 |-> (lane_gnt & urgent_req) != '0)
+  `AKS_ASSERT(lane_grant_one_a, lane_valid |-> $onehot(lane_gnt) && lane_gnt[lane_idx])
+  for (genvar a = 0; a < PORT_COUNT; a++) begin : g_lane_order_a
+    `AKS_ASSERT_NEVER(lane_order_self_a, ahead_q[a][a])
+    for (genvar b = 0; b < PORT_COUNT; b++) begin : g_pair
+      if (a < b) begin : g_antisymmetric
+        `AKS_ASSERT(lane_order_antisymmetric_a, ahead_q[a][b] != ahead_q[b][a])
+      end
+      if (a != b) begin : g_urgent_first
+        `AKS_ASSERT(
+            urgent_first_a,
+            arrived[a] && arrived[b] && up_rsp_urgent_i[a] && !up_rsp_urgent_i[b] |-> ahead_d[a][b])
+      end
+    end
+  end
   `AKS_ASSERT(entry_read_one_lane_a, m1_valid_q && m1_read.kind == RW_READ_ENTRY |-> $onehot
                                      (m1_read.lanes))
   `AKS_ASSERT(push_has_strobe_a, push_valid_o |-> push_write_o.strobe != '0)
@@ -298,5 +331,28 @@ module aks_rw_modify
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_lane_assert
     `AKS_ASSERT_HANDSHAKE(up_rsp_hold_a, up_rsp_valid_i[p], up_rsp_ready_o[p], up_rsp_i[p])
   end
+
+`ifndef AKS_ASSERT_OFF
+  // A shown beat is passed over by at most one beat of each other lane
+  logic [PORT_COUNT-1:0][2:0] lane_passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_passed_q <= '0;
+    end else begin
+      for (int p = 0; p < PORT_COUNT; p++) begin
+        if (!up_rsp_valid_i[p] || lane_gnt[p]) begin
+          lane_passed_q[p] <= '0;
+        end else begin
+          lane_passed_q[p] <= lane_passed_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PORT_COUNT; p++) begin : g_lane_wait_a
+    `AKS_ASSERT(lane_wait_bound_a, 32'(lane_passed_q[p]) < PORT_COUNT)
+  end
+`endif
 
 endmodule

@@ -164,12 +164,13 @@ make target that measured each.
 | The same, aks_lpm_vrf, one stream alone | 0.98 | 0.9985 to 0.9988 | `make test` (throughput_one) |
 | The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9988 | `make test` (update_throughput, update_throughput_one) |
 | Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 12 | `make test` (latency) |
+| The same, behind an update beat of its port while three update lanes hold responses of e | 16 | 15 | `make test` (lookup_latency_urgent) |
 | Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 29 to 30 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
 | The same, two and four group-creating adds pushed back to back, single / vrf | 64 | 29 / 29 | `make test` (update_fill_overlap) |
 | The same, four group-creating adds whose fills start in one cycle, single / vrf | 64 | 53 / 53 | `make test` (update_fill_aligned) |
-| The same, beside range updates of the other three contexts whose every read changes its beat, single / vrf | 64 | 33 / 33 | `make test` (update_fill_contention) |
+| The same, beside range updates of the other three contexts whose every read changes its beat, single / vrf | 64 | 38 / 38 | `make test` (update_fill_contention) |
 | The same, responses of e held behind lookup beats of one completion-buffer bank while three other adds fill, single / vrf | 64 | 53 / 53 | `make test` (update_bound_fill) |
-| The same, read of e on a port whose lookup queues are busy while the other contexts' reads wait there, single / vrf | 64 | 29 to 30 / 29 to 30 | `make test` (update_bound_reads) |
+| The same, read of e on a port whose lookup queues are busy while the other contexts' reads wait there, single / vrf | 64 | 29 to 31 / 30 | `make test` (update_bound_reads) |
 | Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +574 / +444 ps | `make synth` |
 | Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1394 / +1975 ps | `make pnr` |
 | The same, vrf | 0 ps | +1237 / +1938 ps | `make pnr` |
