@@ -124,6 +124,11 @@ package aks_lpm_pkg;
     logic              error;
   } update_rsp_t;
 
+  // An update tag holds the context above the context's read slot. Each
+  // context's read of e has an AXI ID of its own on every port.
+  localparam int unsigned UTAG_SLOT_W = 3;
+  localparam int unsigned UTAG_CTX_W = $clog2(CONTEXT_COUNT);
+
   // ID table entry of the read scheduler
   typedef enum logic [1:0] {
     READ_FIRST  = 2'd0,
@@ -201,7 +206,7 @@ package aks_lpm_pkg;
   localparam logic [11:0] REG_GROUPS_LOST = 12'h14C;
 
   localparam logic [31:0] ID_VALUE = 32'h414B_4C50;
-  localparam logic [15:0] VERSION_VALUE = 16'h0100;
+  localparam logic [15:0] VERSION_VALUE = 16'h0101;
 
   // --------------------------------------------------------------------------
   // Port of a beat: XOR of the 2-bit fields of address bits 33:5
