@@ -23,7 +23,7 @@ BLOCKS := lpm acl ecmp
 
 # Blocks whose coverage, proofs and mutants have joined CI
 COVERAGE_BLOCKS := lpm acl ecmp
-FORMAL_BLOCKS   := lpm acl
+FORMAL_BLOCKS   := lpm acl ecmp
 MUTANT_BLOCKS   := lpm acl ecmp
 BUILDS :=
 

@@ -28,6 +28,7 @@ lint_waivers_ecmp := rtl/ecmp/lint/waivers.vlt
 include dv/ecmp/dv.mk
 include dv/ecmp/coverage.mk
 include dv/ecmp/gls/gls.mk
+include dv/ecmp/formal/formal.mk
 
 # ----------------------------------------------------------------------------
 # Mutants, each on a copy of the RTL against its test
