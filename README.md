@@ -417,6 +417,7 @@ they are from the simulator and from Verilator.
 | smoke and reset from X on the synthesized netlist | pass | pass / pass | `make pnr` |
 | Line / branch coverage of the RTL | 90% | 100% / 100% | `make coverage` |
 | Test-plan cover points hit | 26 of 26 | 26 of 26 | `make coverage` |
+| Proofs of the activity unit, bubble order, request flow, status order and offset formula | pass | 9 proofs passed, all covers reached | `make formal` |
 | Mutants killed, of 30 | 28, at most two waived | 30 killed | `make mutants` |
 
 The command latency is measured to the CMD_LEVEL read that first shows the
@@ -430,5 +431,7 @@ equiv-synth-ecmp gate-test-ecmp gate-reset-ecmp`, the ECMP's part of
 
 Open items are listed, one line each with its reason, in
 [dv/ecmp/known_issues.txt](dv/ecmp/known_issues.txt). None of them is a
-known fault of the RTL. The seeded mix keeps two tiers apart only when their
-seeds differ in many bits, so the host must draw seeds at random.
+known fault of the RTL. They state what the proofs leave to simulation, how
+the command latency is read, and that the seeded mix keeps two tiers apart
+only when their seeds differ in many bits, so the host must draw seeds at
+random.
