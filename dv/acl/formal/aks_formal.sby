@@ -18,7 +18,9 @@ cover: mode cover
 cover_count: depth 24
 cover_resolve: depth 40
 resolve: multiclock on
-timeout 300
+# Wall-clock limit, wide because make ci runs every proof beside the
+# simulations and a cover that needs two minutes alone can take five
+timeout 1200
 
 [engines]
 smtbmc bitwuzla

@@ -21,7 +21,9 @@ cover: mode cover
 cover_acl_order: depth 20
 cover_acl_status: depth 40
 cover_acl_gate: depth 12
-timeout 300
+# Wall-clock limit, wide because make ci runs every proof beside the
+# simulations and a cover that needs two minutes alone can take five
+timeout 1200
 
 [engines]
 prove: smtbmc bitwuzla

@@ -16,7 +16,9 @@ prove: depth 4
 cover: mode cover
 cover_activity: depth 12
 cover_offset: depth 8
-timeout 300
+# Wall-clock limit, wide because make ci runs every proof beside the
+# simulations and a cover that needs two minutes alone can take five
+timeout 1200
 
 [engines]
 smtbmc --nomem bitwuzla

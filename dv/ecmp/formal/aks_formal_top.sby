@@ -17,7 +17,9 @@ cover: mode cover
 cover: vcd off
 cover_ecmp_order: depth 28
 cover_ecmp_status: depth 40
-timeout 600
+# Wall-clock limit, wide because make ci runs every proof beside the
+# simulations and a cover that needs two minutes alone can take five
+timeout 1200
 
 [engines]
 ecmp_status: smtbmc bitwuzla
