@@ -652,5 +652,20 @@ block's table of 30 mutants.
 9 What Was Run
 ==============
 
-The measured figures, and the checks not yet run, are given in the README
-and in the block's known-issues list (dv/ecmp/known_issues.txt).
+Release 1.0 is the RTL whose BUILD register reads 0x0100. The runs below were
+made on it, and the figures they measured are in the README.
+
+* make lint, make test, make elab, make coverage, make formal and make
+  mutants, as make ci runs them, with every ECMP run passing.
+* make synth-ecmp, layout-ecmp, equiv-routed-ecmp, equiv-synth-ecmp,
+  gate-test-ecmp and gate-reset-ecmp, the ECMP's part of make synth, make pnr
+  and make equiv-synth. The layout routes with no DRC violation and positive
+  setup and hold slack at both corners, and both netlists are proved equal
+  to the RTL.
+* The macro build's RTL with the behavioural macro models (smoke and
+  region_switch), in make test.
+
+Not run: a gate-level simulation of the routed netlist with delays, a
+top-level test or unit testbench run at 16,384 buckets in make ci (the
+offset proof runs at that size), and the proofs at the shipped size.
+What the proofs and tests leave open is listed in dv/ecmp/known_issues.txt.
