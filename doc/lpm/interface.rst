@@ -385,18 +385,18 @@ Every access is a single beat with LEN 0, SIZE 5 and BURST INCR, aligned to
 32 bytes, with the fixed attributes of section 2.3. The kinds of access are
 listed in the table below.
 
-=========================  =====  ==========  =====================================
-Access                     Kind   ID          WSTRB
-=========================  =====  ==========  =====================================
+=========================  =====  =============  =====================================
+Access                     Kind   ID             WSTRB
+=========================  =====  =============  =====================================
 Lookup, first-level entry  read   0 to 251
 Lookup, group entry        read   0 to 251
 Update read of a beat      read   0 to 251
 Read of e                  read   252 + context
-Update write of a beat     write  context     4 bytes of each changed entry
-Group fill                 write  context     All 32 bytes
-Pointer or collapse write  write  context     4 bytes of the pointer entry
+Update write of a beat     write  context        4 bytes of each changed entry
+Group fill                 write  context        All 32 bytes
+Pointer or collapse write  write  context        4 bytes of the pointer entry
 Re-read after write error  read   252 + context
-=========================  =====  ==========  =====================================
+=========================  =====  =============  =====================================
 
 A beat whose update changes no entry is not written. AWVALID and WVALID of a
 write are raised together, and the memory may accept them in either order.
