@@ -530,24 +530,24 @@ the add waits for its own response of e, so the two waits overlap. The add
 is then last only when every add ahead reaches the modify stage together
 with it. The table below sums the sources that can act on one add together.
 
-=====================================================  =======  ======
-Case                                                   Cycles   Target
-=====================================================  =======  ======
-One add, no other traffic                              30       64
-One add, the front beat of its port's R path waits     36       64
+==========================================================  =======  ======
+Case                                                        Cycles   Target
+==========================================================  =======  ======
+One add, no other traffic                                   30       64
+One add, the front beat of its port's R path waits          36       64
 for its bank (30 + 6)
-Other contexts run range updates whose reads share     41       64
+Other contexts run range updates whose reads share          41       64
 the port of e with lookups in both lookup queues.
 The response of e waits for an update beat on its
 lane, and their collapse writes are ahead (30 + 8 + 3)
-Three other adds fill at once, the four responses of   63       64
+Three other adds fill at once, the four responses of        63       64
 e showed RVALID in one cycle on four ports behind
 lookup beats waiting for one bank, and this add is
 last in the order (30 + 6 + 24 + 3)
-Two other adds fill ahead of it and the fourth         59       64
+Two other adds fill ahead of it and the fourth              59       64
 context runs range updates, whose update beat holds
 the front of the port's path (30 + 8 + 18 + 2 + 1)
-=====================================================  =======  ======
+==========================================================  =======  ======
 
 In the fourth case the first add to reach the modify stage starts the fills
 after at most six cycles, and the 32 quads of the four adds are granted one
@@ -1013,63 +1013,42 @@ in dv/lpm/known_issues.txt.
 
 Release 1.1 is the RTL that the BUILD register reports as version 0x0101.
 It adds to the RTL of section 12.2 a queue, four AXI IDs and a response
-FIFO of their own for the reads of e at each read port, urgent lanes at the
-modify stage, and the order of blind writes by the first RVALID of each
-context's read of e (sections 2.2, 4.3 and 4.5). The worked update latency
-bound is 63 cycles in its worst case, within the target of 64. The
+FIFO of their own for the reads of e at each read port, the order of blind
+writes by the first RVALID of each context's read of e, and a modify stage
+that takes update beats in the order in which their lanes showed them, with
+urgent lanes first among beats shown together (sections 2.2, 2.4, 4.3 and
+4.5). The worked update latency bound is 63 cycles in its worst case, within
+the target of 64. The review of the change (Aksu-LPM Design Review, section
+5) found a lookup behind a waiting update beat at L + 18 under the first
+arbitration of the modify stage; the order of showing was then adopted, and
+lookup_latency_urgent measured 17 before it and 15 after it. The control
+port is built on the shared AXI4-Lite slave of rtl/common (section 6). The
 following were run on this RTL, each to a pass:
 
-* make lint-lpm and make elab-lpm.
-* make test-lpm: every unit and top-level test of both builds in both
-  simulators, with update_bound_fill and update_bound_reads, and
-  static_group on the RTL of the macro build. update_random on seed 134 in
-  Verilator ran 2.04 million cycles, past the cycle watchdog of 2 million,
-  and passed once its watchdog was raised to 3 million, for the reason
-  given in the test's source. It was run again, with the tests that read
-  the BUILD register, after the version was set.
-* make coverage-lpm, with the cover points of the new arbitration.
-* make formal-lpm: every proof and assertion run, with the read port proved
-  with its IDs of reads of e kept out of the pool.
-* The four rows of make mutants-lpm whose lines moved (M02, M07, M09 and
-  M16), each killed.
+* make ci as a whole (lint, test, elab, coverage, formal and mutants of
+  every block), with update_bound_fill, update_bound_reads and
+  lookup_latency_urgent in both builds and both simulators, and all 30 rows
+  of the mutant table (28 killed, the 2 waivers as before).
 * make model, with the pipeline model of section 10.2 changed to order the
-  fills by the answer of each context's read of e.
-* make synth, make pnr and make equiv-synth for both tops at full size.
+  fills by the answer of each context's read of e, on the RTL before the
+  change of the modify stage, which the model does not describe.
+* make synth, and the layout, the equivalence check of each routed netlist,
+  static_group and reset from X on each synthesized netlist (the targets of
+  make pnr), and make equiv-synth, for both tops at full size.
 
-make synth and make pnr ran on the RTL before the version field of BUILD
-was set to 0x0101, which is the only difference. make equiv-synth ran on
-the final RTL.
+Before the change of the modify stage, update_random on seed 134 in
+Verilator ran 2.04 million cycles, past the cycle watchdog of 2 million, and
+passed once its watchdog was raised to 3 million, for the reason given in
+the test's source.
 
 The following were not run or not checked on this RTL:
 
-* make ci as a whole, and the mutants other than the four rows above.
 * make exhaustion-full.
 * Gate-level simulation of the routed netlists, as for release 1.0.
 * The path of reads of e in the read port has no formal proof, and is
   checked in simulation only.
-* The change has no entry yet in the Aksu-LPM Design Review.
-
-
-12.4 Changes after release 1.1
-------------------------------
-
-The review of release 1.1 (Aksu-LPM Design Review, section 5) led to three
-changes. The modify stage takes update beats in the order in which their
-lanes showed them (section 4.3), which brings a lookup behind a waiting
-update beat within the lookup latency target. The pass-over bounds of the
-read queues (section 2.2) and of the blind writes (section 4.3) were
-restated, and their assertions changed to match. The BUILD register still
-reports 0x0101. The following were run on this RTL, each to a pass:
-
-* make lint-lpm and make elab-lpm.
-* The sim runs of every update test, latency, throughput and
-  lookup_latency_urgent of both builds, and the unit test of the
-  range-write engine.
-* In Verilator, lookup_latency_urgent, update_bound_fill, update_bound_reads,
-  update_fill_contention and throughput of both builds.
-
-Before the change of the modify stage, lookup_latency_urgent measured 17
-cycles beyond the memory latency in both builds and both simulators, and
-every update test of aks_lpm_single passed with the two new assertions.
-make synth, make pnr, make coverage-lpm, make formal-lpm, make mutants-lpm
-and the rest of make test-lpm were not run on this RTL.
+* No directed test holds ARREADY low while four commands start, or one
+  port's AWREADY low for long, the cases of review rows 25 and 26. Their
+  bounds are checked by assertions under the usual ready backpressure.
+* A lookup with two or more update beats ahead of it on its port is listed
+  in dv/lpm/known_issues.txt.

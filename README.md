@@ -135,8 +135,11 @@ Aksu-LPM is at release 1.1; the BUILD register reads version 0x0101. It
 gives the reads of e their own queue, AXI IDs and response FIFO at each read
 port and orders the fill writes by when each command's read of e was
 answered, so the worked update latency bound is within the target in every
-case. Both tops were synthesized, placed and routed whole at full size by
-`make pnr`, and their figures are in the measured results below. What was
+case, and its modify stage takes update beats in the order their lanes
+showed them, so a lookup behind a waiting update beat stays within the
+lookup latency target. Both tops were synthesized, placed and routed whole
+at full size by the targets of `make pnr` on the released RTL, and their
+figures are in the measured results below. What was
 run for the release and what was not is listed in doc/lpm/design.rst,
 section 12.3.
 
@@ -176,22 +179,22 @@ make target that measured each.
 | The same, beside range updates of the other three contexts whose every read changes its beat, single / vrf | 64 | 38 / 38 | `make test` (update_fill_contention) |
 | The same, responses of e held behind lookup beats of one completion-buffer bank while three other adds fill, single / vrf | 64 | 53 / 53 | `make test` (update_bound_fill) |
 | The same, read of e on a port whose lookup queues are busy while the other contexts' reads wait there, single / vrf | 64 | 29 to 31 / 30 | `make test` (update_bound_reads) |
-| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +574 / +444 ps | `make synth` |
-| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1394 / +1975 ps | `make pnr` |
-| The same, vrf | 0 ps | +1237 / +1938 ps | `make pnr` |
-| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +62.6 / +21.0 ps | `make pnr` |
-| The same, vrf | 0 ps | +65.0 / +18.2 ps | `make pnr` |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +454.8 / +166.2 ps | `make synth` |
+| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1346.7 / +1940.3 ps | `make pnr` |
+| The same, vrf | 0 ps | +1401.2 / +1988.9 ps | `make pnr` |
+| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +59.3 / +15.3 ps | `make pnr` |
+| The same, vrf | 0 ps | +62.7 / +17.1 ps | `make pnr` |
 | Unrouted nets and router DRC violations, single / vrf | 0 | 0 and 0 / 0 and 0 | `make pnr` |
-| Standard cells after routing, single / vrf | | 248,780 / 268,275 | `make pnr` |
-| Standard-cell area, single / vrf | | 34,823 / 37,084 µm² | `make pnr` |
+| Standard cells after routing, single / vrf | | 247,966 / 260,752 | `make pnr` |
+| Standard-cell area, single / vrf | | 34,851 / 36,370 µm² | `make pnr` |
 | Macros, each top | | 14 (6,445 µm²) | `make pnr` |
-| Core utilization, single / vrf | | 48.7% / 49.8% | `make pnr` |
-| Routed wire length, single / vrf | | 1.38 m / 1.48 m | `make pnr` |
+| Core utilization, single / vrf | | 48.7% / 49.0% | `make pnr` |
+| Routed wire length, single / vrf | | 1.39 m / 1.40 m | `make pnr` |
 | Routed netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make pnr` |
 | Synthesized netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make equiv-synth` |
 | static_group and reset from X on the synthesized netlist, single / vrf | pass | pass / pass | `make pnr` |
 | Line / branch coverage of the RTL | 90% | 98.8% / 96.8% | `make coverage` |
-| Mutants killed, of 30 | 28, at most two waived | 28 killed, 2 waived on the RTL of section 12.2; the four rows on moved lines killed on this RTL | `make mutants` |
+| Mutants killed, of 30 | 28, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 The design's worked bound on the update latency is 63 cycles beyond the
 memory latencies in its worst case, three other adds filling ahead of an
