@@ -306,11 +306,12 @@ TREADY is also low while CTRL.ENABLE is clear.
 4.4 Enable
 ----------
 
-Keys are accepted only while CTRL.ENABLE is set. TREADY is low in every cycle
-after the B response of a write that clears ENABLE. Every key that was
-accepted is looked up and its result is sent, whatever ENABLE does
-afterwards. Commands run whether or not ENABLE is set, so the table can be
-filled before lookups start.
+Keys are accepted while CTRL.ENABLE is set. TREADY is low from the cycle
+after the one in which BVALID of a write that clears ENABLE rises, whether or
+not BREADY is high, until ENABLE is set again. Every key that was accepted
+is looked up and its result is sent, whatever ENABLE does afterwards.
+Commands run whether or not ENABLE is set, so the table can be filled before
+lookups start.
 
 5 Table in Memory
 =================
@@ -452,12 +453,13 @@ RP      Read only, and a read pops a FIFO. A write gets SLVERR.
 W1C     Writing 1 clears the bit. Writing 0 has no effect.
 ======  ===============================================================
 
-Undefined bits read as 0 and are ignored on a write. A write to an
-undefined address, or with WSTRB other than 1111, gets SLVERR and changes
-nothing. A read of an undefined address gets SLVERR and data 0. The
-registers of a stream or VRF beyond the build's count are defined, read as
-0, and reject writes like every RO register. Software sees the registers
-through the C header sw/aks_lpm_regs.h.
+Undefined bits read as 0 and are ignored on a write. An address that is not
+in the map, or not word-aligned, is undefined. A write to an undefined
+address, or with WSTRB other than 1111, gets SLVERR and changes nothing. A
+read of an undefined address gets SLVERR and data 0. The registers of a
+stream or VRF beyond the build's count are defined, read as 0, and reject
+writes like every RO register. Software sees the registers through the C
+header sw/aks_lpm_regs.h.
 
 6.2 Register map
 ----------------
@@ -579,8 +581,10 @@ gets SLVERR, is dropped and uses no sequence number. CMD_LEVEL[31:16] shows
 the number that the next accepted push will get.
 
 CMD_LEVEL[4:0] is the number of commands in the command FIFO (0 to 16). It
-does not include commands that have left the FIFO to execute. CMD_LEVEL[12:8]
-is the number of statuses ready to pop (0 to 16).
+does not include commands that have left the FIFO. One more command can wait
+outside the FIFO at the issue stage (section 7.6), so up to 21 accepted
+commands can be waiting or executing. CMD_LEVEL[12:8] is the number of
+statuses ready to pop (0 to 16).
 
 A read of STATUS_POP pops the oldest status and returns it with VALID set.
 When no status is ready it returns VALID 0 and pops nothing. The status codes
@@ -740,25 +744,25 @@ response.
 7.6 Ordering
 ------------
 
-Commands are issued in sequence order from the head of the command FIFO. Up
-to four commands execute at once, each in its own context, and they complete
-out of order. Each status carries its command's sequence number.
+Commands are issued in sequence order through an issue stage that holds one
+command. The head of the command FIFO moves to the issue stage when the
+stage is empty and fewer than 16 statuses are queued or reserved, and it
+reserves a status FIFO entry as it moves. Up to four commands execute at
+once, each in its own context, and they complete out of order. Each status
+carries its command's sequence number.
 
-The head command waits, and every command behind it waits too, while any of
-the following holds:
+The command at the issue stage waits, and every command behind it waits
+too, while any of the following holds:
 
 * Its range overlaps the range of an executing command in the same VRF.
 * All four contexts are busy.
-* No status FIFO entry can be reserved for it (16 statuses are queued or
-  reserved).
-* It is a default-route command that changes the register and an earlier
-  command is still executing, or a default-route command ahead of it has
-  not yet written its register.
+* It is a default-route command that changes the register, and an earlier
+  command is still executing or the register has not yet been written
+  (section 7.4).
 
 A command that fails validation, and a delete of the default route when
-none is set, need no context. They end as soon as they reach the head and a
-status entry is free, so their statuses can come before those of earlier
-commands.
+none is set, need no context. They end as soon as they reach the issue
+stage, so their statuses can come before those of earlier commands.
 
 Overlapping commands therefore take effect in sequence order, and commands
 that execute at once change disjoint entries. Once every command has ended
@@ -932,8 +936,9 @@ A base register write while enabled or busy       SLVERR, nothing changes.
 A control read and write of one register          The read returns the value before or after the
 accepted in the same cycle                        write.
 Clearing a sticky INT_STATUS bit as it is set     The bit stays set.
-Clearing ENABLE while keys arrive                 Keys accepted up to the B response are looked up.
-                                                  None is accepted after it.
+Clearing ENABLE while keys arrive                 Keys accepted up to the cycle in which BVALID of
+                                                  the clearing write rises are looked up. None is
+                                                  accepted after that cycle.
 Keys on both streams in one cycle                 One is taken per cycle, round-robin. The order
                                                   between streams is free.
 Reuse of a read ID                                Only after the R beat of its earlier read has been
@@ -967,14 +972,23 @@ Lookup latency  L + 16 cycles                                 An unblocked direc
                                                               valid. L is the latency of its first-level
                                                               read. Unblocked means no older result waiting
                                                               on the stream, the result sink ready and no
-                                                              request queued ahead of it.
+                                                              request queued ahead of it. A response with ID
+                                                              0 to 251 that its memory port holds ahead of
+                                                              its own blocks it. Responses on other ports,
+                                                              and responses with ID 252 to 255, don't block
+                                                              it.
 Update latency  Le + Lf + Lp + 64 cycles                      A group-creating add, from the handshake of its
                                                               CMD_PUSH write to the B handshake of its pointer
                                                               write. Le is the latency of the read of e, Lf
                                                               the largest latency among the 32 fill writes,
                                                               and Lp the latency of the pointer write. The
-                                                              add reaches the FIFO head at once and is not
-                                                              held by a hazard or a full status FIFO.
+                                                              add is pushed after STATUS.ALLOC_READY is set,
+                                                              with no B response of an earlier write waiting.
+                                                              It moves to the issue stage (section 7.6) in
+                                                              the cycle after its push, so no command waits
+                                                              ahead of it, and there a context is idle and no
+                                                              hazard holds it. The memory holds ARREADY,
+                                                              AWREADY and WREADY high.
 ==============  ============================================  ================================================
 
 The design budgets L + 12 cycles for a lookup, and 30 cycles beyond the
