@@ -468,11 +468,10 @@ its pointer write. Its target is the latency of the read of e, plus the
 largest latency among the 32 fill writes, plus the latency of the pointer
 write, plus 64 cycles. The steps of a single add beyond those latencies are
 given below, counted from the later of the AW and W handshakes of the
-CMD_PUSH write. The figures assume that the add starts in an idle context
-as soon as it reaches the FIFO head, with no default-route command waiting
-at the issue stage, and that the memory holds ARREADY, AWREADY and WREADY
-high. The conditions of the Interface Specification, section 10, don't
-exclude these holds.
+CMD_PUSH write. The figures assume the conditions of the Aksu-LPM Interface
+Specification, section 10, under which the add is loaded into the issue
+register in the cycle after its push and starts in an idle context, with no
+command ahead of it, and the memory holds ARREADY, AWREADY and WREADY high.
 
 =============================================================  ======
 Step                                                           Cycles
@@ -552,12 +551,7 @@ the front of the port's path (30 + 8 + 18 + 2 + 1)
 In the fourth case the first add to reach the modify stage starts the fills
 after at most six cycles, and the 32 quads of the four adds are granted one
 per cycle from then on. The pointer writes of the three adds ahead can each
-delay this add by one cycle. Release 1.0 left two cases above the target:
-a fill held behind three others while the response of e waited behind
-lookup beats (75 cycles), and ten update reads ahead of the read of e at a
-port busy with lookups (79 cycles). The first is now the second row, or the
-fourth when the other adds' responses of e showed RVALID no later, and the
-second is the third row.
+delay this add by one cycle.
 
 The measured figures are in cycles beyond the memory latencies, each the
 worst of make test over both builds and both simulators.
