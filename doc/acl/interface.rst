@@ -386,13 +386,15 @@ following hold:
 * No key handshake takes place in the cycle.
 
 With a gap in the key stream, a command therefore issues in the first cycle
-in which it is at the head and no key is accepted. To keep a busy key stream
-from holding commands back, once the oldest waiting command has waited
-UPDATE_WAIT cycles since it was pushed, s_key_tready_o is held low and the
-waiting commands issue in consecutive cycles, one bubble each, until the
-command FIFO is empty or no status credit is left. A command that reaches
-the FIFO before it empties is part of the run. Nothing is forced while no
-status credit is free, so keys flow while the status FIFO is full.
+in which it is at the head and no key is accepted. A command is pushed in the
+cycle in which its COMMAND write is performed, and it can issue no earlier
+than the cycle after its push. To keep a busy key stream from holding
+commands back, once the oldest waiting command has waited UPDATE_WAIT cycles
+since it was pushed, s_key_tready_o is held low and the waiting commands
+issue in consecutive cycles, one bubble each, until the command FIFO is
+empty or no status credit is left. A command that reaches the FIFO before it
+empties is part of the run. Nothing is forced while no status credit is
+free, so keys flow while the status FIFO is full.
 
 A COMMAND write is performed in the cycle after the later of its AW and W
 handshakes, once the B response of the previous write has been accepted. A
