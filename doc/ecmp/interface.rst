@@ -486,7 +486,8 @@ following hold:
 * No request handshake takes place in the cycle.
 
 With a gap in the request stream, a command therefore issues in the first
-cycle in which it is at the head and no request is accepted. To keep a busy
+cycle in which it is at the head and no request is accepted. A command can
+issue no earlier than the cycle after its push. To keep a busy
 request stream from holding commands back, once the oldest waiting command
 has waited UPDATE_WAIT cycles since its push, s_req_tready_o is held low and
 the waiting commands issue in consecutive cycles, one bubble each, until the
