@@ -566,6 +566,31 @@ module aks_lpm
   `AKS_ASSERT(ep_free_in_range_a, ep_free_fire |-> 32'(ep_free_group) < GROUP_COUNT, clk_i, rst_n)
   `AKS_ASSERT(ep_free_quarantined_a,
               ep_free_fire |-> group_shadow_q[ep_free_group] == SHADOW_QUARANTINED, clk_i, rst_n)
+
+  // Only a lookup beat that loses its completion-buffer bank holds a read
+  // port's R slice, and a lane loses for at most three cycles in a row
+  localparam int unsigned RREADY_LOW_MAX = 3;
+
+  logic [PORT_COUNT-1:0][2:0] rready_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      rready_low_q <= '0;
+    end else begin
+      for (int port = 0; port < PORT_COUNT; port++) begin
+        if (axi_rready[port]) begin
+          rready_low_q[port] <= '0;
+        end else if (rready_low_q[port] != '1) begin
+          rready_low_q[port] <= rready_low_q[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < PORT_COUNT; port++) begin : g_rready_assert
+    `AKS_ASSERT(rready_low_bound_a, !axi_rready[port] |-> 32'(rready_low_q[port]) < RREADY_LOW_MAX,
+                clk_i, rst_n)
+  end
 `endif
   `AKS_ASSERT(grp_push_port_a, grp_valid && grp_ready[grp_port] |-> grp_port == port_of(
                                grp_req.beat), clk_i, rst_n)

@@ -8,11 +8,12 @@
 module aks_rs_port
   import aks_lpm_pkg::*;
 #(
-    parameter int unsigned ID_COUNT     = 1 << AXI_ID_W,
-    parameter int unsigned FIRST_DEPTH  = 8,
-    parameter int unsigned GROUP_DEPTH  = 4,
-    parameter int unsigned UPDATE_DEPTH = 4,
-    parameter int unsigned ENTRY_COUNT  = CONTEXT_COUNT
+    parameter int unsigned ID_COUNT          = 1 << AXI_ID_W,
+    parameter int unsigned FIRST_DEPTH       = 8,
+    parameter int unsigned GROUP_DEPTH       = 4,
+    parameter int unsigned UPDATE_DEPTH      = 4,
+    parameter int unsigned ENTRY_COUNT       = CONTEXT_COUNT,
+    parameter int unsigned UPDATE_BEAT_DEPTH = aks_rw_pkg::WRITE_QUEUE_DEPTH
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -67,6 +68,7 @@ module aks_rs_port
   localparam int unsigned POOL_COUNT = ID_COUNT - ENTRY_COUNT;
   localparam int unsigned POOL_ID_W = $clog2(ID_COUNT);
   localparam int unsigned ENTRY_BEAT_W = UTAG_CTX_W + 1 + DATA_W;
+  localparam int unsigned UPDATE_BEAT_W = UTAG_W + 1 + DATA_W;
 
   // --------------------------------------------------------------------------
   // Request queues
@@ -377,20 +379,23 @@ module aks_rs_port
   // ID table read stage
   // --------------------------------------------------------------------------
   // The ID goes back to the pool only once its table entry is held here with
-  // the beat, because a reissued ID rewrites the table entry.
+  // the beat, because a reissued ID rewrites the table entry. An update beat
+  // always moves on into its FIFO, so only a lookup beat can hold this stage.
   logic                     meta_valid_q;
   logic                     meta_load;
+  logic                     meta_update;
   read_kind_e               meta_kind_q;
   logic       [LABEL_W-1:0] meta_label_q;
   logic       [ LANE_W-1:0] meta_lane_q;
   logic       [ DATA_W-1:0] meta_data_q;
   logic                     meta_error_q;
-  logic                     rsp_load;
+  logic                     lookup_load;
 
-  assign meta_load = !meta_valid_q || rsp_load;
-  assign beat_take = meta_load;
-  assign free      = beat_valid && beat_take;
-  assign free_id   = beat_id;
+  assign meta_update = (meta_kind_q == READ_UPDATE);
+  assign meta_load   = !meta_valid_q || meta_update || lookup_load;
+  assign beat_take   = meta_load;
+  assign free        = beat_valid && beat_take;
+  assign free_id     = beat_id;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,69 +416,103 @@ module aks_rs_port
   end
 
   // --------------------------------------------------------------------------
-  // Lane select and response register
+  // Lookup response register
   // --------------------------------------------------------------------------
-  logic               rsp_valid_q;
-  logic               rsp_update_q;
-  logic               rsp_group_q;
-  logic [LABEL_W-1:0] rsp_label_q;
-  logic [ENTRY_W-1:0] rsp_entry_q;
-  logic [ DATA_W-1:0] rsp_data_q;
-  logic               rsp_error_q;
-  logic               rsp_accept;
-  logic               meta_move;
+  logic               lookup_valid_q;
+  logic               lookup_group_q;
+  logic [ SLOT_W-1:0] lookup_slot_q;
+  logic [ENTRY_W-1:0] lookup_entry_q;
+  logic               lookup_error_q;
+  logic               lookup_move;
 
-  // Update lane: a waiting beat of a read of e goes first, unless an update
-  // beat is already shown and not yet taken
-  logic               main_shown_q;
-  logic               entry_select;
+  assign lookup_load = !lookup_valid_q || lk_rsp_ready_i;
+  assign lookup_move = meta_valid_q && !meta_update && lookup_load;
 
-  assign entry_select = entry_beat_valid && !main_shown_q;
-  assign entry_beat_take = entry_select && up_rsp_ready_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q <= 1'b0;
+    end else if (lookup_load) begin
+      lookup_valid_q <= meta_valid_q && !meta_update;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_move) begin
+      lookup_group_q <= (meta_kind_q == READ_GROUP);
+      lookup_slot_q  <= meta_label_q[SLOT_W-1:0];
+      lookup_entry_q <= meta_data_q[meta_lane_q*ENTRY_W+:ENTRY_W];
+      lookup_error_q <= meta_error_q;
+    end
+  end
+
+  assign lk_rsp_valid_o = lookup_valid_q;
+  assign lk_rsp_o.slot  = lookup_slot_q;
+  assign lk_rsp_o.group = lookup_group_q;
+  assign lk_rsp_o.entry = entry_t'(lookup_entry_q);
+  assign lk_rsp_o.error = lookup_error_q;
+
+  // --------------------------------------------------------------------------
+  // Update beat FIFO
+  // --------------------------------------------------------------------------
+  // Every first-level or group update read holds a place in its port's write
+  // queue from when it leaves the range-write engine's read stage until the
+  // modify stage has finished it. The FIFO has as many entries as the write
+  // queue, so a push always finds room and update beats never hold the R path.
+  logic                                   update_beat_push;
+  logic                                   update_beat_room;
+  logic                                   update_beat_valid;
+  logic                                   update_beat_take;
+  logic [              UPDATE_BEAT_W-1:0] update_beat_in;
+  logic [              UPDATE_BEAT_W-1:0] update_beat_packed;
+  logic [                     UTAG_W-1:0] update_beat_utag;
+  logic                                   update_beat_error;
+  logic [                     DATA_W-1:0] update_beat_data;
+  logic [$clog2(UPDATE_BEAT_DEPTH+1)-1:0] update_beat_level;
+
+  assign update_beat_push = meta_valid_q && meta_update;
+  assign update_beat_in   = {meta_label_q[UTAG_W-1:0], meta_error_q, meta_data_q};
+
+  aks_fifo #(
+      .WIDTH(UPDATE_BEAT_W),
+      .DEPTH(UPDATE_BEAT_DEPTH)
+  ) u_update_beats (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(update_beat_push),
+      .push_ready_o(update_beat_room),
+      .push_data_i (update_beat_in),
+      .pop_valid_o (update_beat_valid),
+      .pop_ready_i (update_beat_take),
+      .pop_data_o  (update_beat_packed),
+      .level_o     (update_beat_level)
+  );
+
+  assign {update_beat_utag, update_beat_error, update_beat_data} = update_beat_packed;
+
+  // --------------------------------------------------------------------------
+  // Update lane
+  // --------------------------------------------------------------------------
+  // A waiting beat of a read of e goes first, unless an update beat is
+  // already shown and not yet taken
+  logic main_shown_q;
+  logic entry_select;
+
+  assign entry_select     = entry_beat_valid && !main_shown_q;
+  assign entry_beat_take  = entry_select && up_rsp_ready_i;
+  assign update_beat_take = update_beat_valid && !entry_select && up_rsp_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       main_shown_q <= 1'b0;
     end else begin
-      main_shown_q <= rsp_valid_q && rsp_update_q && !entry_select && !up_rsp_ready_i;
+      main_shown_q <= update_beat_valid && !entry_select && !up_rsp_ready_i;
     end
   end
 
-  assign rsp_accept = rsp_update_q ? (up_rsp_ready_i && !entry_select) : lk_rsp_ready_i;
-  assign rsp_load   = !rsp_valid_q || rsp_accept;
-  assign meta_move  = meta_valid_q && rsp_load;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-    end else if (rsp_load) begin
-      rsp_valid_q <= meta_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (meta_move) begin
-      rsp_update_q <= (meta_kind_q == READ_UPDATE);
-      rsp_group_q  <= (meta_kind_q == READ_GROUP);
-      rsp_label_q  <= meta_label_q;
-      rsp_entry_q  <= meta_data_q[meta_lane_q*ENTRY_W+:ENTRY_W];
-      rsp_error_q  <= meta_error_q;
-    end
-    if (meta_move && meta_kind_q == READ_UPDATE) begin
-      rsp_data_q <= meta_data_q;
-    end
-  end
-
-  assign lk_rsp_valid_o  = rsp_valid_q && !rsp_update_q;
-  assign lk_rsp_o.slot   = rsp_label_q[SLOT_W-1:0];
-  assign lk_rsp_o.group  = rsp_group_q;
-  assign lk_rsp_o.entry  = entry_t'(rsp_entry_q);
-  assign lk_rsp_o.error  = rsp_error_q;
-
-  assign up_rsp_valid_o  = entry_select || (rsp_valid_q && rsp_update_q);
-  assign up_rsp_o.utag   = entry_select ? entry_utag_q[entry_beat_ctx] : rsp_label_q[UTAG_W-1:0];
-  assign up_rsp_o.data   = entry_select ? entry_beat_data : rsp_data_q;
-  assign up_rsp_o.error  = entry_select ? entry_beat_error : rsp_error_q;
+  assign up_rsp_valid_o  = entry_select || update_beat_valid;
+  assign up_rsp_o.utag   = entry_select ? entry_utag_q[entry_beat_ctx] : update_beat_utag;
+  assign up_rsp_o.data   = entry_select ? entry_beat_data : update_beat_data;
+  assign up_rsp_o.error  = entry_select ? entry_beat_error : update_beat_error;
   assign up_rsp_urgent_o = entry_beat_valid;
 
   // --------------------------------------------------------------------------
@@ -484,6 +523,7 @@ module aks_rs_port
   `AKS_ASSERT_STATIC(entry_ids_fit_a, ENTRY_COUNT >= CONTEXT_COUNT && POOL_COUNT >= ENTRY_COUNT)
   `AKS_ASSERT(entry_push_room_a, ent_push_i |-> entry_room)
   `AKS_ASSERT(entry_beat_room_a, r_fire && r_entry |-> entry_beat_room)
+  `AKS_ASSERT(update_beat_room_a, update_beat_push |-> update_beat_room)
   `AKS_ASSERT(entry_first_a, entry_valid && ar_room |-> entry_issue && !issue)
   `AKS_ASSERT(pool_id_range_a, issue |-> issue_id < AXI_ID_W'(POOL_COUNT))
   `AKS_ASSERT(entry_ctx_known_a, ent_push_i |-> !$isunknown(ent_req_i))
@@ -491,6 +531,7 @@ module aks_rs_port
   `AKS_ASSERT(first_ready_room_a, fl_ready_o == (32'(first_level) < FIRST_DEPTH))
   `AKS_ASSERT(group_ready_room_a, grp_ready_o == (32'(group_level) < GROUP_DEPTH))
   `AKS_ASSERT(update_ready_room_a, upd_ready_o == (32'(update_level) < UPDATE_DEPTH))
+  `AKS_ASSERT(update_beat_level_a, update_beat_room == (32'(update_beat_level) < UPDATE_BEAT_DEPTH))
   `AKS_ASSERT(grant_known_a, arb_valid |-> !$isunknown(grant_index))
   `AKS_ASSERT_HANDSHAKE(ar_hold_a, ar_valid_o, ar_ready_i, {ar_id_o, ar_addr_o})
   `AKS_ASSERT_HANDSHAKE(r_hold_a, r_valid_i, r_ready_o, {r_id_i, r_resp_i, r_last_i, r_data_i})

@@ -58,10 +58,10 @@ module aks_rw_modify
   // Lane arbitration: one response per cycle, oldest shown beat first
   // --------------------------------------------------------------------------
   // Beats are taken in the order in which their lanes showed them, so a beat
-  // is passed over by at most one beat of each other lane. An update beat
-  // waiting here holds its port's response register and any lookup behind
-  // it. Among beats shown in the same cycle, lanes holding a response of e
-  // go first.
+  // is passed over by at most one beat of each other lane, even while a port
+  // shows the beats of its update FIFO back to back. The update latency bound
+  // counts on this. Among beats shown in the same cycle, lanes holding a
+  // response of e go first.
   logic                                         lane_valid;
   logic        [PORT_COUNT-1:0]                 lane_gnt;
   logic        [    PORT_W-1:0]                 lane_idx;
