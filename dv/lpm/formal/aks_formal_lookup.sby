@@ -28,13 +28,14 @@ cpl_s1: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_lpm_pkg.sv aks_fifo.sv aks_re
 cpl_s2: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_lpm_pkg.sv aks_fifo.sv aks_reg_slice.sv aks_rr_arb.sv aks_ram_1r1w.sv aks_cb_ram_fifo.sv aks_cb_reissue.sv aks_cpl_buf.sv aks_fv_cpl_order.sv --top aks_fv_cpl_order -G STREAM_COUNT=2 -G SLOT_COUNT=8
 cpl_s1: prep -top aks_fv_cpl_order
 cpl_s2: prep -top aks_fv_cpl_order
-read_n4: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_lpm_pkg.sv aks_fifo.sv aks_reg_slice.sv aks_rr_arb.sv aks_find_first.sv aks_rs_id_pool.sv aks_rs_port.sv aks_fv_read_id.sv --top aks_fv_read_id -G ID_COUNT=4 -G QUEUE_DEPTH=2
-read_n8: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_lpm_pkg.sv aks_fifo.sv aks_reg_slice.sv aks_rr_arb.sv aks_find_first.sv aks_rs_id_pool.sv aks_rs_port.sv aks_fv_read_id.sv --top aks_fv_read_id -G ID_COUNT=8 -G QUEUE_DEPTH=2
+read_n4: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_lpm_pkg.sv aks_rw_pkg.sv aks_fifo.sv aks_reg_slice.sv aks_rr_arb.sv aks_find_first.sv aks_rs_id_pool.sv aks_rs_port.sv aks_fv_read_id.sv --top aks_fv_read_id -G ID_COUNT=4 -G QUEUE_DEPTH=2
+read_n8: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_lpm_pkg.sv aks_rw_pkg.sv aks_fifo.sv aks_reg_slice.sv aks_rr_arb.sv aks_find_first.sv aks_rs_id_pool.sv aks_rs_port.sv aks_fv_read_id.sv --top aks_fv_read_id -G ID_COUNT=8 -G QUEUE_DEPTH=2
 read: prep -top aks_fv_read_id
 
 [files]
 ${AKS_ROOT}/rtl/common/aks_assert.svh
 ${AKS_ROOT}/rtl/lpm/aks_lpm_pkg.sv
+${AKS_ROOT}/rtl/lpm/aks_rw_pkg.sv
 ${AKS_ROOT}/rtl/common/aks_fifo.sv
 ${AKS_ROOT}/rtl/common/aks_reg_slice.sv
 ${AKS_ROOT}/rtl/common/aks_rr_arb.sv

@@ -157,13 +157,15 @@ module aks_fv_lookup_tb;
   logic [READ_COUNT-1:0]                   rd_lk_ready;
   logic [READ_COUNT-1:0]                   rd_up_ready;
   logic [READ_COUNT-1:0]                   rd_fl_ready;
+  logic [READ_COUNT-1:0]                   rd_upd_room;
   logic [READ_COUNT-1:0]                   rd_r_ready;
   logic [READ_COUNT-1:0]                   rd_r_wait_q;
   logic [READ_COUNT-1:0][READ_IDS_MAX-1:0] rd_pending;
   localparam int unsigned READ_IDS[READ_COUNT] = '{4, 16};
 
   aks_fv_read_id #(
-      .ID_COUNT(4)
+      .ID_COUNT    (4),
+      .UPDATE_BEATS(2)
   ) u_read_id (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -182,13 +184,15 @@ module aks_fv_lookup_tb;
       .lk_rsp_ready_i(rd_lk_ready[0]),
       .up_rsp_ready_i(rd_up_ready[0]),
       .fl_ready_o    (rd_fl_ready[0]),
+      .upd_room_o    (rd_upd_room[0]),
       .r_ready_o     (rd_r_ready[0]),
       .ar_pending_o  (rd_pending[0][3:0])
   );
 
   aks_fv_read_id #(
-      .ID_COUNT   (16),
-      .QUEUE_DEPTH(4)
+      .ID_COUNT    (16),
+      .QUEUE_DEPTH (4),
+      .UPDATE_BEATS(4)
   ) u_read_id_wide (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -207,6 +211,7 @@ module aks_fv_lookup_tb;
       .lk_rsp_ready_i(rd_lk_ready[1]),
       .up_rsp_ready_i(rd_up_ready[1]),
       .fl_ready_o    (rd_fl_ready[1]),
+      .upd_room_o    (rd_upd_room[1]),
       .r_ready_o     (rd_r_ready[1]),
       .ar_pending_o  (rd_pending[1])
   );
@@ -309,7 +314,7 @@ module aks_fv_lookup_tb;
       rd_grp_valid[i] = chance(fill / 2);
       rd_grp_lane[i]  = LANE_W'($urandom);
       rd_grp_name[i]  = 2'($urandom);
-      rd_upd_valid[i] = chance(fill / 3);
+      rd_upd_valid[i] = rd_upd_room[i] && chance(fill / 3);
       rd_upd_name[i]  = 2'($urandom);
       rd_ar_ready[i]  = chance(70);
       if (!rd_r_wait_q[i]) rd_r_valid[i] = 1'b0;
@@ -370,6 +375,7 @@ module aks_fv_lookup_tb;
   int unsigned read_lookups    [READ_COUNT];
   int unsigned read_updates    [READ_COUNT];
   int unsigned read_reissues   [READ_COUNT];
+  int unsigned read_passes     [READ_COUNT];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -391,6 +397,8 @@ module aks_fv_lookup_tb;
       if (u_read_id_wide.up_taken) read_updates[1]++;
       if (u_read_id.reissue_at_once) read_reissues[0]++;
       if (u_read_id_wide.reissue_at_once) read_reissues[1]++;
+      if (u_read_id.lookup_passed) read_passes[0]++;
+      if (u_read_id_wide.lookup_passed) read_passes[1]++;
     end
   end
 
@@ -412,8 +420,10 @@ module aks_fv_lookup_tb;
     expect_reached("read port 4 IDs lookup responses", read_lookups[0], 5000);
     expect_reached("read port 4 IDs update responses", read_updates[0], 1000);
     expect_reached("read port 4 IDs reissue of a just-freed ID", read_reissues[0], 10);
+    expect_reached("read port 4 IDs lookup responses past update beats", read_passes[0], 500);
     expect_reached("read port 16 IDs lookup responses", read_lookups[1], 5000);
     expect_reached("read port 16 IDs update responses", read_updates[1], 1000);
+    expect_reached("read port 16 IDs lookup responses past update beats", read_passes[1], 500);
   endtask
 
 endmodule

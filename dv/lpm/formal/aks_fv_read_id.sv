@@ -6,11 +6,13 @@
 module aks_fv_read_id
   import aks_lpm_pkg::*;
 #(
-    parameter  int unsigned ID_COUNT    = 4,
-    parameter  int unsigned QUEUE_DEPTH = 2,
-    parameter  int unsigned WAIT_LIMIT  = 3,
-    localparam int unsigned ID_W        = $clog2(ID_COUNT),
-    localparam int unsigned NAME_W      = 2
+    parameter  int unsigned ID_COUNT     = 4,
+    parameter  int unsigned QUEUE_DEPTH  = 2,
+    parameter  int unsigned UPDATE_BEATS = 2,
+    parameter  int unsigned WAIT_LIMIT   = 3,
+    parameter  int unsigned UPDATE_LIMIT = 4,
+    localparam int unsigned ID_W         = $clog2(ID_COUNT),
+    localparam int unsigned NAME_W       = 2
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -33,6 +35,7 @@ module aks_fv_read_id
     input  logic                up_rsp_ready_i,
     // Legal stimulus for the testbench
     output logic                fl_ready_o,
+    output logic                upd_room_o,
     output logic                r_ready_o,
     output logic [ID_COUNT-1:0] ar_pending_o
 );
@@ -41,6 +44,8 @@ module aks_fv_read_id
   localparam int unsigned EXPECT_DEPTH = 8;
   localparam int unsigned EXPECT_PTR_W = $clog2(EXPECT_DEPTH);
   localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 1);
+  localparam int unsigned UPDATE_WAIT_W = $clog2(UPDATE_LIMIT + 1);
+  localparam int unsigned OWED_W = $clog2(UPDATE_BEATS + 1);
 
   typedef logic [ID_W-1:0] id_t;
 
@@ -93,11 +98,12 @@ module aks_fv_read_id
   // The port keeps as many IDs again for reads of e, which this proof
   // leaves out: no read of e is pushed and none of their IDs returns
   aks_rs_port #(
-      .ID_COUNT    (2 * ID_COUNT),
-      .ENTRY_COUNT (ID_COUNT),
-      .FIRST_DEPTH (QUEUE_DEPTH),
-      .GROUP_DEPTH (QUEUE_DEPTH),
-      .UPDATE_DEPTH(QUEUE_DEPTH)
+      .ID_COUNT         (2 * ID_COUNT),
+      .ENTRY_COUNT      (ID_COUNT),
+      .FIRST_DEPTH      (QUEUE_DEPTH),
+      .GROUP_DEPTH      (QUEUE_DEPTH),
+      .UPDATE_DEPTH     (QUEUE_DEPTH),
+      .UPDATE_BEAT_DEPTH(UPDATE_BEATS)
   ) u_port (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -200,37 +206,51 @@ module aks_fv_read_id
   end
 
   // --------------------------------------------------------------------------
-  // Expected responses in R order
+  // Expected responses of each lane in R order
   // --------------------------------------------------------------------------
+  // A lookup entry also counts the update beats returned before it and not
+  // yet delivered, so that a lookup passing them can be seen.
   typedef struct packed {
     logic [KIND_W-1:0] kind;
     logic [LANE_W-1:0] lane;
     logic [NAME_W-1:0] name;
     logic              error;
     id_t               id;
+    logic [OWED_W-1:0] older;
   } expect_t;
 
-  expect_t [EXPECT_DEPTH-1:0] expect_q;
-  logic    [EXPECT_PTR_W-1:0] expect_wr_q;
-  logic    [EXPECT_PTR_W-1:0] expect_rd_q;
-  logic    [EXPECT_PTR_W-1:0] expect_count;
-  expect_t                    head;
-  logic                       lk_taken;
-  logic                       up_taken;
-  logic                       delivered;
-  logic                       delivery_correct;
-  logic                       head_ready;
-  logic    [      WAIT_W-1:0] wait_q;
+  expect_t [ EXPECT_DEPTH-1:0] lookup_expect_q;
+  logic    [ EXPECT_PTR_W-1:0] lookup_wr_q;
+  logic    [ EXPECT_PTR_W-1:0] lookup_rd_q;
+  logic    [ EXPECT_PTR_W-1:0] lookup_count;
+  expect_t                     lookup_head;
+  expect_t [ EXPECT_DEPTH-1:0] update_expect_q;
+  logic    [ EXPECT_PTR_W-1:0] update_wr_q;
+  logic    [ EXPECT_PTR_W-1:0] update_rd_q;
+  logic    [ EXPECT_PTR_W-1:0] update_count;
+  expect_t                     update_head;
+  logic                        returned_update;
+  logic                        lk_taken;
+  logic                        up_taken;
+  logic                        lookup_correct;
+  logic                        update_correct;
+  logic                        delivery_correct;
+  logic                        lookup_passed;
+  logic    [       WAIT_W-1:0] wait_q;
+  logic    [UPDATE_WAIT_W-1:0] update_wait_q;
 
-  assign expect_count = expect_wr_q - expect_rd_q;
-  assign head = expect_q[expect_rd_q];
+  assign lookup_count = lookup_wr_q - lookup_rd_q;
+  assign lookup_head = lookup_expect_q[lookup_rd_q];
+  assign update_count = update_wr_q - update_rd_q;
+  assign update_head = update_expect_q[update_rd_q];
+  assign returned_update = (read_kind_e'(kind_q[r_id_i]) == READ_UPDATE);
   assign lk_taken = lk_rsp_valid && lk_rsp_ready_i;
   assign up_taken = up_rsp_valid && up_rsp_ready_i;
-  assign delivered = lk_taken || up_taken;
-  assign head_ready = (read_kind_e'(head.kind) == READ_UPDATE) ? up_rsp_ready_i : lk_rsp_ready_i;
+  assign lookup_passed = lk_taken && (lookup_head.older != '0);
 
   // Lookup beats go to the lookup lane with their slot, kind and entry,
-  // update beats to the update lane with their tag and every entry. Only the
+  // update beats to the update lane with their tag and every entry. Each
+  // lane keeps R order, and a lookup beat may pass update beats. Only the
   // low bits of names and entries are compared, because the port treats
   // every bit alike and wider values only slow the proof.
   always_comb begin
@@ -239,61 +259,111 @@ module aks_fv_read_id
     lookup_entry = lk_rsp.entry;
     update_data_correct = 1'b1;
     for (int lane = 0; lane < LANE_COUNT; lane++) begin
-      if (up_rsp.data[lane*ENTRY_W+:ID_W+LANE_W] != {head.id, LANE_W'(lane)}) begin
+      if (up_rsp.data[lane*ENTRY_W+:ID_W+LANE_W] != {update_head.id, LANE_W'(lane)}) begin
         update_data_correct = 1'b0;
       end
     end
-    delivery_correct = (expect_count != '0) && !(lk_taken && up_taken);
-    if (lk_taken) begin
-      delivery_correct = delivery_correct && (read_kind_e'(head.kind) != READ_UPDATE) &&
-          (lk_rsp.group == (read_kind_e'(head.kind) == READ_GROUP)) &&
-          (lk_rsp.slot[NAME_W-1:0] == head.name) && (lk_rsp.error == head.error) &&
-          (lookup_entry[ID_W+LANE_W-1:0] == {head.id, head.lane});
-    end
-    if (up_taken) begin
-      delivery_correct = delivery_correct && (read_kind_e'(head.kind) == READ_UPDATE) &&
-          (up_rsp.utag[NAME_W-1:0] == head.name) && (up_rsp.error == head.error) &&
-          update_data_correct;
-    end
+    lookup_correct = (lookup_count != '0) && (read_kind_e'(lookup_head.kind) != READ_UPDATE) &&
+        (lk_rsp.group == (read_kind_e'(lookup_head.kind) == READ_GROUP)) &&
+        (lk_rsp.slot[NAME_W-1:0] == lookup_head.name) && (lk_rsp.error == lookup_head.error) &&
+        (lookup_entry[ID_W+LANE_W-1:0] == {lookup_head.id, lookup_head.lane});
+    update_correct = (update_count != '0) && (read_kind_e'(update_head.kind) == READ_UPDATE) &&
+        (up_rsp.utag[NAME_W-1:0] == update_head.name) && (up_rsp.error == update_head.error) &&
+        update_data_correct;
+    delivery_correct = (!lk_taken || lookup_correct) && (!up_taken || update_correct);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      expect_q    <= '0;
-      expect_wr_q <= '0;
-      expect_rd_q <= '0;
-      wait_q      <= '0;
+      lookup_expect_q <= '0;
+      lookup_wr_q     <= '0;
+      lookup_rd_q     <= '0;
+      update_expect_q <= '0;
+      update_wr_q     <= '0;
+      update_rd_q     <= '0;
+      wait_q          <= '0;
+      update_wait_q   <= '0;
     end else begin
-      if (r_taken) begin
-        expect_q[expect_wr_q] <= '{
+      if (up_taken) begin
+        for (int index = 0; index < EXPECT_DEPTH; index++) begin
+          if (lookup_expect_q[index].older != '0) begin
+            lookup_expect_q[index].older <= lookup_expect_q[index].older - 1'b1;
+          end
+        end
+      end
+      if (r_taken && returned_update) begin
+        update_expect_q[update_wr_q] <= '{
             kind: kind_q[r_id_i],
             lane: lane_q[r_id_i],
             name: name_q[r_id_i],
             error: r_error_i,
-            id: r_id_i
+            id: r_id_i,
+            older: '0
         };
-        expect_wr_q <= expect_wr_q + 1'b1;
+        update_wr_q <= update_wr_q + 1'b1;
       end
-      if (delivered) begin
-        expect_rd_q <= expect_rd_q + 1'b1;
+      if (r_taken && !returned_update) begin
+        lookup_expect_q[lookup_wr_q] <= '{
+            kind: kind_q[r_id_i],
+            lane: lane_q[r_id_i],
+            name: name_q[r_id_i],
+            error: r_error_i,
+            id: r_id_i,
+            older: OWED_W'(update_count) - OWED_W'(up_taken)
+        };
+        lookup_wr_q <= lookup_wr_q + 1'b1;
       end
-      if ((expect_count != '0) && head_ready && !delivered) begin
+      if (lk_taken) begin
+        lookup_rd_q <= lookup_rd_q + 1'b1;
+      end
+      if (up_taken) begin
+        update_rd_q <= update_rd_q + 1'b1;
+      end
+
+      // Ready cycles that the oldest beat of each lane waits
+      if ((lookup_count != '0) && lk_rsp_ready_i && !lk_taken) begin
         if (wait_q != WAIT_W'(WAIT_LIMIT)) begin
           wait_q <= wait_q + 1'b1;
         end
       end else begin
         wait_q <= '0;
       end
+      if ((update_count != '0) && up_rsp_ready_i && lk_rsp_ready_i && !up_taken) begin
+        if (update_wait_q != UPDATE_WAIT_W'(UPDATE_LIMIT)) begin
+          update_wait_q <= update_wait_q + 1'b1;
+        end
+      end else begin
+        update_wait_q <= '0;
+      end
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Update reads owed to the update lane
+  // --------------------------------------------------------------------------
+  // The range-write engine keeps a write-queue place for every update read
+  // until its beat has left the update lane, so the port never holds more
+  // update reads than its FIFO of update beats has entries
+  logic              upd_taken;
+  logic [OWED_W-1:0] owed_q;
+
+  assign upd_taken  = upd_valid_i && upd_ready;
+  assign upd_room_o = (32'(owed_q) < UPDATE_BEATS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + OWED_W'(upd_taken) - OWED_W'(up_taken);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Strengthening invariants
   // --------------------------------------------------------------------------
   // These tie the shadow to the port's queues, slices, ID table and pool, so
   // that the properties below close by induction.
-  localparam int unsigned INVARIANT_COUNT = 9;
+  localparam int unsigned INVARIANT_COUNT = 10;
   localparam int unsigned AR_W = AXI_ID_W + BEAT_W;
   localparam int unsigned R_W = AXI_ID_W + 2 + DATA_W;
 
@@ -324,24 +394,41 @@ module aks_fv_read_id
     return ok;
   endfunction
 
-  // Queue pointers agree with the level
+  // FIFO pointers agree with the level
   function automatic logic pointers_ok(input int unsigned level, input int unsigned rd_ptr,
-                                       input int unsigned wr_ptr);
-    return (level <= QUEUE_DEPTH) && ((rd_ptr + level) % QUEUE_DEPTH == wr_ptr);
+                                       input int unsigned wr_ptr, input int unsigned depth);
+    return (level <= depth) && ((rd_ptr + level) % depth == wr_ptr);
+  endfunction
+
+  // A beat in the R slice matches its expected entry
+  function automatic logic slice_beat_ok(input logic [R_W-1:0] beat, input expect_t entry);
+    logic [AXI_ID_W-1:0] beat_id;
+    logic [         1:0] beat_resp;
+    logic [  DATA_W-1:0] beat_data;
+    {beat_id, beat_resp, beat_data} = beat;
+    return (beat_id == AXI_ID_W'(entry.id)) && (beat_resp == {entry.error, 1'b0}) && data_ok(
+        beat_data, entry.id
+    ) && (entry.kind == kind_q[entry.id]) && (entry.lane == lane_q[entry.id]) &&
+        (entry.name == name_q[entry.id]);
   endfunction
 
   logic [INVARIANT_COUNT-1:0] invariant;
 
   always_comb begin
-    logic    [    AXI_ID_W-1:0] slice_id;
-    logic    [      BEAT_W-1:0] slice_beat;
-    logic    [    AXI_ID_W-1:0] beat_id;
-    logic    [             1:0] beat_resp;
-    logic    [      DATA_W-1:0] beat_data;
-    logic    [EXPECT_PTR_W-1:0] position;
-    expect_t                    entry;
-    logic                       slice_ok;
-    logic                       data_match;
+    logic        [    AXI_ID_W-1:0] slice_id;
+    logic        [      BEAT_W-1:0] slice_beat;
+    logic        [EXPECT_PTR_W-1:0] lookup_position;
+    logic        [EXPECT_PTR_W-1:0] update_position;
+    expect_t                        entry;
+    logic                           slice_ok;
+    logic                           main_update;
+    logic                           skid_update;
+    logic        [      UTAG_W-1:0] held_utag;
+    logic                           held_error;
+    logic        [      DATA_W-1:0] held_data;
+    int unsigned                    lookups_held;
+    int unsigned                    updates_held;
+    int unsigned                    updates_owed;
 
     invariant = '1;
 
@@ -367,17 +454,26 @@ module aks_fv_read_id
     invariant[0] &= pointers_ok(
         32'(u_port.u_first_queue.level_q),
         32'(u_port.u_first_queue.rd_ptr_q),
-        32'(u_port.u_first_queue.wr_ptr_q)
+        32'(u_port.u_first_queue.wr_ptr_q),
+        QUEUE_DEPTH
     );
     invariant[0] &= pointers_ok(
         32'(u_port.u_group_queue.level_q),
         32'(u_port.u_group_queue.rd_ptr_q),
-        32'(u_port.u_group_queue.wr_ptr_q)
+        32'(u_port.u_group_queue.wr_ptr_q),
+        QUEUE_DEPTH
     );
     invariant[0] &= pointers_ok(
         32'(u_port.u_update_queue.level_q),
         32'(u_port.u_update_queue.rd_ptr_q),
-        32'(u_port.u_update_queue.wr_ptr_q)
+        32'(u_port.u_update_queue.wr_ptr_q),
+        QUEUE_DEPTH
+    );
+    invariant[0] &= pointers_ok(
+        32'(u_port.u_update_beats.level_q),
+        32'(u_port.u_update_beats.rd_ptr_q),
+        32'(u_port.u_update_beats.wr_ptr_q),
+        UPDATE_BEATS
     );
 
     // Every ID is exactly one of free, prefetched, issued, pending or returned
@@ -435,60 +531,87 @@ module aks_fv_read_id
            (u_port.u_r_slice.skid_valid_q && (u_port.u_r_slice.skid_q[R_W-1-:AXI_ID_W] == AXI_ID_W'(id))));
     end
 
-    // Expected responses line up with the response, table read and R slice
-    // stages, oldest first
-    invariant[5] &= (expect_count == EXPECT_PTR_W'(32'(u_port.rsp_valid_q) + 32'(u_port.meta_valid_q) +
-        32'(u_port.u_r_slice.main_valid_q) + 32'(u_port.u_r_slice.skid_valid_q)));
-    position = expect_rd_q;
-    if (u_port.rsp_valid_q) begin
-      entry = expect_q[position];
-      invariant[5] &= (u_port.rsp_update_q == (read_kind_e'(entry.kind) == READ_UPDATE)) &&
-          (u_port.rsp_group_q == (read_kind_e'(entry.kind) == READ_GROUP)) &&
+    // Expected responses of each lane line up with the stages that hold
+    // them, oldest first: the lookup register or the FIFO of update beats,
+    // then the table read stage and the R slice
+    main_update = (read_kind_e'(kind_q[id_t'(u_port.u_r_slice.main_q[R_W-1-:AXI_ID_W])]) == READ_UPDATE);
+    skid_update = (read_kind_e'(kind_q[id_t'(u_port.u_r_slice.skid_q[R_W-1-:AXI_ID_W])]) == READ_UPDATE);
+    lookups_held = 32'(u_port.lookup_valid_q) +
+        32'(u_port.meta_valid_q && !u_port.meta_update) +
+        32'(u_port.u_r_slice.main_valid_q && !main_update) +
+        32'(u_port.u_r_slice.skid_valid_q && !skid_update);
+    updates_held = 32'(u_port.u_update_beats.level_q) +
+        32'(u_port.meta_valid_q && u_port.meta_update) +
+        32'(u_port.u_r_slice.main_valid_q && main_update) +
+        32'(u_port.u_r_slice.skid_valid_q && skid_update);
+    invariant[5] &= (32'(lookup_count) == lookups_held) && (32'(update_count) == updates_held);
+
+    lookup_position = lookup_rd_q;
+    update_position = update_rd_q;
+    if (u_port.lookup_valid_q) begin
+      entry = lookup_expect_q[lookup_position];
+      invariant[5] &= (read_kind_e'(entry.kind) != READ_UPDATE) &&
           (read_kind_e'(entry.kind) != read_kind_e'(2'd3)) &&
-          (u_port.rsp_label_q[NAME_W-1:0] == entry.name) && (u_port.rsp_error_q == entry.error);
-      if (read_kind_e'(entry.kind) == READ_UPDATE) begin
-        invariant[5] &= data_ok(u_port.rsp_data_q, entry.id);
-      end else begin
-        invariant[5] &= (u_port.rsp_entry_q[ID_W+LANE_W-1:0] == {entry.id, entry.lane});
+          (u_port.lookup_group_q == (read_kind_e'(entry.kind) == READ_GROUP)) &&
+          (u_port.lookup_slot_q[NAME_W-1:0] == entry.name) && (u_port.lookup_error_q == entry.error) &&
+          (u_port.lookup_entry_q[ID_W+LANE_W-1:0] == {entry.id, entry.lane});
+      lookup_position = lookup_position + 1'b1;
+    end
+    for (int index = 0; index < UPDATE_BEATS; index++) begin
+      if (index < 32'(u_port.u_update_beats.level_q)) begin
+        entry = update_expect_q[update_position];
+        {held_utag, held_error, held_data} = u_port.u_update_beats.storage_q[
+            (32'(u_port.u_update_beats.rd_ptr_q)+index)%UPDATE_BEATS];
+        invariant[5] &= (read_kind_e'(entry.kind) == READ_UPDATE) && (entry.lane == '0) &&
+            (held_utag[NAME_W-1:0] == entry.name) && (held_error == entry.error) &&
+            data_ok(
+            held_data, entry.id
+        );
+        update_position = update_position + 1'b1;
       end
-      position = position + 1'b1;
     end
     if (u_port.meta_valid_q) begin
-      entry = expect_q[position];
-      data_match = data_ok(u_port.meta_data_q, entry.id);
+      entry = u_port.meta_update ? update_expect_q[update_position] : lookup_expect_q[lookup_position];
       invariant[6] &= (u_port.meta_kind_q == read_kind_e'(entry.kind)) &&
           (u_port.meta_lane_q == entry.lane) && (u_port.meta_label_q[NAME_W-1:0] == entry.name) &&
-          (u_port.meta_error_q == entry.error) && data_match &&
-          (read_kind_e'(entry.kind) != read_kind_e'(2'd3)) &&
+          (u_port.meta_error_q == entry.error) && data_ok(
+          u_port.meta_data_q, entry.id
+      ) && (read_kind_e'(entry.kind) != read_kind_e'(2'd3)) &&
           ((read_kind_e'(entry.kind) != READ_UPDATE) || (entry.lane == '0));
-      position = position + 1'b1;
+      if (u_port.meta_update) begin
+        update_position = update_position + 1'b1;
+      end else begin
+        lookup_position = lookup_position + 1'b1;
+      end
     end
     if (u_port.u_r_slice.main_valid_q) begin
-      entry = expect_q[position];
-      {beat_id, beat_resp, beat_data} = u_port.u_r_slice.main_q;
-      data_match = data_ok(beat_data, entry.id);
-      invariant[6] &= (beat_id == AXI_ID_W'(entry.id)) && (beat_resp == {entry.error, 1'b0}) &&
-          data_match && (entry.kind == kind_q[entry.id]) && (entry.lane == lane_q[entry.id]) &&
-          (entry.name == name_q[entry.id]);
-      position = position + 1'b1;
+      entry = main_update ? update_expect_q[update_position] : lookup_expect_q[lookup_position];
+      invariant[6] &= slice_beat_ok(u_port.u_r_slice.main_q, entry);
+      if (main_update) begin
+        update_position = update_position + 1'b1;
+      end else begin
+        lookup_position = lookup_position + 1'b1;
+      end
     end
     if (u_port.u_r_slice.skid_valid_q) begin
-      entry = expect_q[position];
-      {beat_id, beat_resp, beat_data} = u_port.u_r_slice.skid_q;
-      data_match = data_ok(beat_data, entry.id);
-      invariant[6] &= (beat_id == AXI_ID_W'(entry.id)) && (beat_resp == {entry.error, 1'b0}) &&
-          data_match && (entry.kind == kind_q[entry.id]) && (entry.lane == lane_q[entry.id]) &&
-          (entry.name == name_q[entry.id]);
+      entry = skid_update ? update_expect_q[update_position] : lookup_expect_q[lookup_position];
+      invariant[6] &= slice_beat_ok(u_port.u_r_slice.skid_q, entry);
     end
 
-    // Shadow kinds are real, update reads use lane 0, and the oldest
-    // returned beat is at most two stages from its lane
+    // Shadow kinds are real and update reads use lane 0. The oldest lookup
+    // beat is at most two stages from its lane, and the oldest update beat
+    // at most three.
     for (int id = 0; id < ID_COUNT; id++) begin
       invariant[7] &= (read_kind_e'(kind_q[id]) != read_kind_e'(2'd3)) &&
           ((read_kind_e'(kind_q[id]) != READ_UPDATE) || (lane_q[id] == '0));
     end
-    invariant[7] &= (expect_count != '0) || (wait_q == '0);
-    invariant[7] &= (32'(wait_q) + (u_port.rsp_valid_q ? 0 : u_port.meta_valid_q ? 1 : 2)) <= 2;
+    invariant[7] &= (lookup_count != '0) || (wait_q == '0);
+    invariant[7] &= (update_count != '0) || (update_wait_q == '0);
+    invariant[7] &= (32'(wait_q) + (u_port.lookup_valid_q ? 0 :
+        (u_port.meta_valid_q && !u_port.meta_update) ? 1 : 2)) <= 2;
+    invariant[7] &= (32'(update_wait_q) + ((u_port.u_update_beats.level_q != '0) ? 0 :
+        (u_port.meta_valid_q && u_port.meta_update) ? 1 :
+        (u_port.u_r_slice.main_valid_q && main_update) ? 2 : 3)) <= 3;
 
     // The IDs of the reads of e stay out of the pool, and their queues are empty
     for (int id = ID_COUNT; id < 2 * ID_COUNT; id++) begin
@@ -496,6 +619,18 @@ module aks_fv_read_id
     end
     invariant[8] &= !u_port.u_id_pool.next_valid_q || (32'(u_port.u_id_pool.next_id_q) < ID_COUNT);
     invariant[8] &= (u_port.u_entry_queue.level_q == '0) && (u_port.u_entry_beats.level_q == '0);
+
+    // Only a lookup beat that waits for its lane holds the R slice, and every
+    // update read owed is in the update queue, the AR slice, the memory, the
+    // R slice, the table read stage or the FIFO of update beats
+    invariant[9] &= !u_port.u_r_slice.skid_valid_q ||
+        (u_port.meta_valid_q && !u_port.meta_update && u_port.lookup_valid_q);
+    updates_owed = 32'(u_port.u_update_queue.level_q) + updates_held;
+    for (int id = 0; id < ID_COUNT; id++) begin
+      updates_owed += 32'(issued_q[id] && (u_port.id_kind_q[id] == READ_UPDATE));
+      updates_owed += 32'(pending_q[id] && (read_kind_e'(kind_q[id]) == READ_UPDATE));
+    end
+    invariant[9] &= (32'(owed_q) == updates_owed) && (32'(owed_q) <= UPDATE_BEATS);
   end
 
   // --------------------------------------------------------------------------
@@ -508,6 +643,8 @@ module aks_fv_read_id
   logic       reissue_at_once;
   logic       r_legal;
   logic       wait_held;
+  logic       update_wait_held;
+  logic       push_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -523,6 +660,8 @@ module aks_fv_read_id
       ((issued_q | pending_q | returned_q) == ~(ID_COUNT'(1) << freed_id_q[1]));
   assign r_legal = !r_valid_i || pending_q[r_id_i];
   assign wait_held = (wait_q != WAIT_W'(WAIT_LIMIT));
+  assign update_wait_held = (update_wait_q != UPDATE_WAIT_W'(UPDATE_LIMIT));
+  assign push_room = !u_port.update_beat_push || u_port.update_beat_room;
 
 `ifdef FORMAL
   logic initial_q = 1'b1;
@@ -535,6 +674,8 @@ module aks_fv_read_id
   assume property (@(posedge clk_i) !initial_q || !rst_ni);
   push_room_m :
   assume property (@(posedge clk_i) !rst_ni || !fl_push_i || fl_ready_o);
+  update_owed_m :
+  assume property (@(posedge clk_i) !rst_ni || !upd_valid_i || upd_room_o);
   r_legal_m :
   assume property (@(posedge clk_i) !rst_ni || r_legal);
 
@@ -543,19 +684,29 @@ module aks_fv_read_id
   ar_f :
   assert property (@(posedge clk_i) !rst_ni || !ar_taken || ar_correct);
   delivery_f :
-  assert property (@(posedge clk_i) !rst_ni || !delivered || delivery_correct);
+  assert property (@(posedge clk_i) !rst_ni || delivery_correct);
+  update_room_f :
+  assert property (@(posedge clk_i) !rst_ni || push_room);
   progress_f :
   assert property (@(posedge clk_i) !rst_ni || wait_held);
+  update_progress_f :
+  assert property (@(posedge clk_i) !rst_ni || update_wait_held);
   invariant_f :
   assert property (@(posedge clk_i) !rst_ni || (invariant == '1));
 
   reissue_c :
   cover property (@(posedge clk_i) rst_ni && reissue_at_once);
+  lookup_passed_c :
+  cover property (@(posedge clk_i) rst_ni && lookup_passed);
 `else
   // Environment: push only with room, return R only for a pending AR
   push_room_m :
   assume property (@(posedge clk_i) disable iff (!rst_ni) fl_push_i |-> fl_ready_o)
   else $error("%m: first-level push without room");
+
+  update_owed_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_i |-> upd_room_o)
+  else $error("%m: update read pushed while %0d are owed", owed_q);
 
   r_legal_m :
   assume property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> pending_q[r_id_i])
@@ -570,15 +721,24 @@ module aks_fv_read_id
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_taken |-> ar_correct)
   else $error("%m: AR with ID %0d that was not issued", ar_slot);
 
-  // Every R beat is delivered once, in order, on the lane of its kind and
-  // with the label of its AR
+  // Every R beat is delivered once, on the lane of its kind, in R order
+  // within its lane, and with the label of its AR
   delivery_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) delivered |-> delivery_correct)
-  else $error("%m: response does not match the AR of ID %0d", head.id);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) delivery_correct)
+  else
+    $error("%m: response does not match the AR of ID %0d or %0d", lookup_head.id, update_head.id);
+
+  update_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_room)
+  else $error("%m: update beat pushed into a full FIFO");
 
   progress_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_held)
-  else $error("%m: a returned beat waited %0d cycles on a ready lane", WAIT_LIMIT);
+  else $error("%m: a returned lookup beat waited %0d cycles on a ready lane", WAIT_LIMIT);
+
+  update_progress_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_wait_held)
+  else $error("%m: a returned update beat waited %0d cycles with both lanes ready", UPDATE_LIMIT);
 
   invariant_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) invariant == '1)
@@ -586,6 +746,9 @@ module aks_fv_read_id
 
   reissue_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) reissue_at_once);
+
+  lookup_passed_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lookup_passed);
 `endif
 
 endmodule

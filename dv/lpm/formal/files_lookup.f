@@ -1,5 +1,6 @@
 +incdir+${AKS_ROOT}/rtl/common
 ${AKS_ROOT}/rtl/lpm/aks_lpm_pkg.sv
+${AKS_ROOT}/rtl/lpm/aks_rw_pkg.sv
 ${AKS_ROOT}/rtl/common/aks_fifo.sv
 ${AKS_ROOT}/rtl/common/aks_reg_slice.sv
 ${AKS_ROOT}/rtl/common/aks_rr_arb.sv
