@@ -68,6 +68,7 @@ module aks_tb_axi_mem
   // Per-port state
   // --------------------------------------------------------------------------
   access_t                      read_wait       [PORTS]            [       $];
+  access_t                      read_held       [PORTS]            [       $];
   access_t                      write_wait      [PORTS]            [       $];
   access_t                      write_addr      [PORTS]            [       $];
   write_data_t                  write_data      [PORTS]            [       $];
@@ -79,6 +80,7 @@ module aks_tb_axi_mem
   logic            [STRB_W-1:0] write_pending   [longint unsigned];
   int unsigned                  descending_step;
   bit                           in_reset;
+  bit                           release_held;
 
   initial begin
     awready_o       = '0;
@@ -100,6 +102,8 @@ module aks_tb_axi_mem
   function automatic void flush();
     for (int port = 0; port < PORTS; port++) begin
       read_wait[port].delete();
+      read_held[port].delete();
+      mem_read_held[port] = 0;
       write_wait[port].delete();
       write_addr[port].delete();
       write_data[port].delete();
@@ -210,6 +214,18 @@ module aks_tb_axi_mem
       awready_o <= '1;
       wready_o  <= '1;
     end else begin
+      release_held = 0;
+      if (mem_read_release_armed) begin
+        for (int port = 0; port < PORTS; port++) begin
+          if (arvalid_i[port] && arready_o[port] && (longint'(araddr_i[port]) >> 5) == mem_read_release_beat) begin
+            release_held = 1;
+          end
+        end
+        if (release_held) begin
+          mem_read_release_armed = 0;
+          mem_read_hold.delete();
+        end
+      end
       for (int port = 0; port < PORTS; port++) begin
         serve_port(port);
       end
@@ -254,6 +270,18 @@ module aks_tb_axi_mem
       end else begin
         rvalid_o[port] <= 1'b0;
       end
+    end
+
+    // Held reads, due from this edge
+    if (release_held || mem_read_release[port] > 0) begin
+      while (read_held[port].size() > 0 && (release_held || mem_read_release[port] > 0)) begin
+        access = read_held[port].pop_front();
+        access.due_cycle = cycle;
+        insert_by_due(read_wait[port], access);
+        if (!release_held) mem_read_release[port]--;
+      end
+      mem_read_release[port] = 0;
+      mem_read_held[port] = read_held[port].size();
     end
 
     // Write response
@@ -303,7 +331,12 @@ module aks_tb_axi_mem
       if (access.resp != AXI_RESP_OKAY) mem_read_errors++;
       mem_reads++;
       check_region(port, araddr_i[port], 0);
-      insert_by_due(read_wait[port], access);
+      if (mem_read_hold.exists(access.beat)) begin
+        read_held[port].push_back(access);
+        mem_read_held[port] = read_held[port].size();
+      end else begin
+        insert_by_due(read_wait[port], access);
+      end
     end
 
     // Write address and data, paired in order

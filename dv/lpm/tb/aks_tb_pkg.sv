@@ -177,6 +177,17 @@ package aks_tb_pkg;
   int unsigned mem_read_delay_once[longint unsigned];
   longint unsigned mem_read_due_once[longint unsigned];
   int unsigned mem_write_delay_once[longint unsigned];
+
+  // Reads of the listed beats wait in the model until released. A count
+  // releases that many of a port's oldest held reads at the next edge. While
+  // armed, the AR of the trigger beat releases every held read of every port
+  // at its own edge, queued ahead of that read, and ends the hold.
+  bit mem_read_hold[longint unsigned];
+  int unsigned mem_read_held[PORT_COUNT];
+  int unsigned mem_read_release[PORT_COUNT];
+  bit mem_read_release_armed = 0;
+  longint unsigned mem_read_release_beat;
+
   bit mem_log_reads = 0;
   access_record_t mem_read_log[$];
   bit mem_log_writes = 0;
