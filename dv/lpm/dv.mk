@@ -44,6 +44,7 @@ LPM_UPDATE_TESTS := \
   single:update_bound_fill:152:sim \
   single:update_bound_reads:153:sim \
   single:lookup_latency_urgent:156:sim \
+  single:lookup_behind_updates:158:sim \
   single:update_group_queue_full:148:sim \
   single:update_random:119:sim \
   single:update_model_u1:120:sim \
@@ -79,6 +80,7 @@ LPM_UPDATE_TESTS := \
   vrf:update_bound_fill:252:sim \
   vrf:update_bound_reads:253:sim \
   vrf:lookup_latency_urgent:256:sim \
+  vrf:lookup_behind_updates:258:sim \
   vrf:update_group_queue_full:248:sim \
   vrf:update_random:219:sim \
   vrf:update_model_u1:220:sim \
@@ -120,7 +122,8 @@ LPM_UPDATE_TESTS := \
   vrf:update_bound_fill:254:verilator \
   vrf:update_bound_reads:255:verilator \
   single:lookup_latency_urgent:157:verilator \
-  vrf:lookup_latency_urgent:257:verilator
+  vrf:lookup_latency_urgent:257:verilator \
+  single:lookup_behind_updates:159:verilator
 
 LPM_TESTS := \
   single:static_direct:1:sim \

@@ -587,4 +587,8 @@ module aks_tb;
     end
   end
 
+  // Included after every other process, so that the random seeds of those
+  // processes, and with them every other test, stay as they were
+  `include "aks_test_behind.svh"
+
 endmodule
