@@ -166,23 +166,42 @@ The R channel passes three registered stages:
    table, and its ID returns to the pool in the same cycle. The ID is never
    freed at the R handshake itself, because a waiting AR could then take it
    and rewrite the table entry before the beat was labelled.
-3. Lane select and the response register, which drives the lookup lane or
-   the update lane of the port and holds until it is accepted.
+3. Lane select by kind. A lookup beat enters the lookup response register,
+   which drives the lookup lane and holds until it is accepted. An update
+   beat enters the port's FIFO of update beats, whose head drives the update
+   lane.
 
 The lookup lane then passes a full-throughput register slice in aks_lpm
 before it reaches the completion buffer. The slice accepts a beat whenever
 it has room, so the deadlock rule of section 3 still holds, and it keeps the
 lane select out of the completion buffer's done-bit decode.
 
+The FIFO of update beats has eight entries (WRITE_QUEUE_DEPTH), as many as
+the port's write queue. Every first-level or group update read holds a
+place in that queue from when it leaves the read stage of the range-write
+engine until the modify stage has finished it (section 4.3), so the FIFO
+never overflows and an update beat always leaves the ID table stage in the
+cycle after it arrives there. Update beats therefore never hold the R path,
+and a lookup beat passes any update beats that wait for the modify stage.
+An assertion checks that every push finds room.
+
 A beat whose RID is 252 or higher is the response of a read of e. It skips
 these stages and enters a FIFO of its own (four entries, one per context),
 so it never waits behind lookup or update beats that wait for their lanes.
 RREADY is the R slice's registered ready alone, so a response of e waits on
 the bus only while the R slice is full. The FIFO head is offered on the
-update lane ahead of the response register, unless an update beat is
-already shown there and not yet taken. The lane is flagged urgent while
-the FIFO holds a beat. One cycle after the first RVALID of a beat of e, the
-port reports its context on e_shown.
+update lane ahead of the head of the FIFO of update beats, unless an update
+beat is already shown there and not yet taken. The lane is flagged urgent
+while the FIFO of responses of e holds a beat. One cycle after the first
+RVALID of a beat of e, the port reports its context on e_shown.
+
+The R slice fills only while the ID table stage holds a lookup beat behind
+one that waits in the lookup response register for the lane slice. The lane
+slice waits only for its completion-buffer bank, whose round-robin arbiter
+over the four lanes takes its beat after at most three lost cycles. Out of
+reset, RREADY is therefore low for at most three cycles in a row, apart from
+the first cycle after the internal reset ends, and an assertion in aks_lpm
+checks this bound.
 
 Any RRESP other than OKAY sets the error flag. An assertion checks that
 RLAST is high with every beat.
@@ -236,7 +255,7 @@ Cycle       Step
 3           AR handshake
 3 + L       First RVALID, into the R slice
 4 + L       ID table read, ID freed
-5 + L       Lane select, response register
+5 + L       Lane select, lookup response register
 6 + L       Lookup response slice between the units
 7 + L       Bank arbitration, bank write, done bit
 8 + L       Head-ready bit
@@ -251,14 +270,17 @@ margin. The slice at 6 + L keeps the read port's lane select out of the
 done-bit decode, whose fan-out covers every slot of a bank. The latency test
 checks it on every unblocked direct-entry lookup.
 
-An update beat that waits at the modify stage holds its port's response
-register, and a lookup beat behind it waits in the ID stage. The modify
-stage takes beats in the order in which their lanes showed them (section
-4.3), so the update beat is taken after at most three others, and the
-lookup reaches its result at L + 15 at worst. Each further update beat
-ahead of the lookup on the same port can add up to four cycles. The test
-lookup_latency_urgent holds such a beat while three lanes are urgent and
-measures L + 15.
+Update beats ahead of a lookup on its port add nothing to this total,
+whatever their number, because each leaves the ID table stage for the FIFO
+of update beats in the cycle after it arrives there. Only contention among
+lookups adds to it. The lookup beat can lose up to three cycles at its
+completion-buffer bank, each lookup beat ahead of it on its port can pass
+on the cycles that it loses at its own bank, up to three, and in
+aks_lpm_vrf the key and the result can each wait one cycle for the other
+stream at the intake and release arbiters. The tests lookup_latency_urgent
+(one update beat ahead while three update lanes are urgent) and
+lookup_behind_updates (one to eight update beats ahead) measure L + 12 in
+both builds.
 
 2.5 Slot occupancy
 ------------------
@@ -427,9 +449,11 @@ them, and among beats shown in the same cycle the lanes flagged urgent go
 first. An order register (ahead_q, 4 x 4 bits) puts each newly shown beat
 behind every beat still waiting. A beat is thus passed over by at most one
 beat of each other lane, three in all, and assertions check this bound and
-that the order stays total. Serving urgent lanes first without this order
-would let an update beat wait behind three update beats and three responses
-of e while it holds its port's response register and the lookup behind it.
+that the order stays total. The update latency budget of section 4.5
+counts on this bound. A port's FIFO of update beats can show one beat after
+another on its lane, so serving urgent lanes first and the others by lane
+number, without the order, would let such a lane pass a waiting beat of a
+higher-numbered lane any number of times.
 The stage applies the context's rule to the lanes of the command's range only, so a neighbouring
 group pointer in the same beat is neither changed nor listed for a visit.
 The outcome is registered in the next cycle: the report to the context (read

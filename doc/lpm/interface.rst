@@ -414,7 +414,9 @@ writes with one AWID can be outstanding. Their B responses must return in
 AW order, as AXI4 requires for one ID.
 
 The block accepts R and B without waiting for any handshake on AR, AW or W
-of any port. RREADY and BREADY can be low for a bounded number of cycles.
+of any port. RREADY and BREADY are low while the internal reset is asserted
+and in the first cycle after it ends. After that, BREADY is held high, and
+RREADY is low for at most three cycles in a row.
 
 5.5 Requirements on the memory
 ------------------------------
