@@ -580,6 +580,173 @@ module aks_bfm_axil_host #(
   endtask
 
   // --------------------------------------------------------------------------
+  // Writes with the address and data apart
+  // --------------------------------------------------------------------------
+  // The host of write_apart is not reset with the block. It raises one valid,
+  // the other second_delay edges later, and holds each until its own
+  // handshake whatever rst_ni does. A write with one handshake before a reset
+  // (rst_ni low at an edge) and the other after it, or with both before a
+  // reset and no B yet, is abandoned. BREADY stays low for it, the caller
+  // gets response 2'bxx, and the block must never answer it. Call only while
+  // the write channel is idle, with random_timing and overlap clear.
+  bit apart_active = 0;
+  bit apart_address_taken = 0;
+  bit apart_data_taken = 0;
+
+  task automatic write_apart(input logic [ADDR_W-1:0] address, input logic [31:0] data,
+                             input bit data_first, input int unsigned second_delay,
+                             output logic [1:0] resp, output bit abandoned,
+                             input logic [3:0] strobe = 4'hF);
+    int unsigned edges;
+    bit          address_raised;
+    bit          data_raised;
+    resp = RESP_ABORTED;
+    abandoned = 0;
+    if (write_busy || random_timing || overlap) begin
+      report("write_apart called while the write channel is in use");
+      return;
+    end
+    start_response_check();
+    write_busy = 1;
+    apart_active = 1;
+    apart_address_taken = 0;
+    apart_data_taken = 0;
+    address_raised = 0;
+    data_raised = 0;
+    edges = 0;
+
+    // Address and data, each held until its handshake
+    while (!(apart_address_taken && apart_data_taken)) begin
+      if (edges > 0) @(posedge clk_i);
+      if (edges > 0 && awvalid_o && awready_i) begin
+        apart_address_taken = 1;
+        awvalid_o <= 1'b0;
+      end
+      if (edges > 0 && wvalid_o && wready_i) begin
+        apart_data_taken = 1;
+        wvalid_o <= 1'b0;
+      end
+      if (edges > 0 && rst_ni !== 1'b1 && apart_address_taken != apart_data_taken) abandoned = 1;
+      if (!address_raised && (!data_first || edges >= second_delay)) begin
+        awaddr_o  <= address;
+        awprot_o  <= 3'b000;
+        awvalid_o <= 1'b1;
+        address_raised = 1;
+      end
+      if (!data_raised && (data_first || edges >= second_delay)) begin
+        wdata_o  <= data;
+        wstrb_o  <= strobe;
+        wvalid_o <= 1'b1;
+        data_raised = 1;
+      end
+      if (edges++ > access_timeout) begin
+        report($sformatf(
+               "write of 0x%08h to 0x%0h apart: address %s, data %s after %0d cycles",
+               data,
+               address,
+               apart_address_taken ? "taken" : "never taken",
+               apart_data_taken ? "taken" : "never taken",
+               access_timeout
+               ));
+        awvalid_o <= 1'b0;
+        wvalid_o  <= 1'b0;
+        abandoned = 1;
+        break;
+      end
+    end
+
+    // Response, unless a reset came first
+    if (!abandoned) begin
+      bready_o <= 1'b1;
+      edges = 0;
+      do begin
+        @(posedge clk_i);
+        edges++;
+        if (rst_ni !== 1'b1) abandoned = 1;
+      end while (!(bvalid_i && bready_o) && !abandoned && edges <= access_timeout);
+      if (bvalid_i && bready_o && !abandoned) resp = bresp_i;
+      else if (!abandoned) report($sformatf("write of 0x%0h apart got no response", address));
+      bready_o <= 1'b0;
+    end
+    if (abandoned) write_abandoned++;
+    apart_active = 0;
+    write_busy   = write_requests.size() > 0;
+  endtask
+
+  // Every B must follow both the AW and the W handshake of a write not yet
+  // answered, counted since the last reset. The half that a host holds across
+  // a reset, of a write whose other half was taken before it, belongs to no
+  // write that the block may answer, so it is left out of the counts. The
+  // check starts with the first write_apart and runs from then on.
+  bit              response_check_started = 0;
+  longint unsigned responses_checked = 0;
+
+  task automatic start_response_check();
+    if (response_check_started) return;
+    response_check_started = 1;
+    fork
+      check_responses();
+    join_none
+  endtask
+
+  task automatic check_responses();
+    longint unsigned addresses;
+    longint unsigned data_beats;
+    longint unsigned answers;
+    bit              address_skip;
+    bit              data_skip;
+    bit              in_reset;
+    bit              reported;
+    addresses = 0;
+    data_beats = 0;
+    answers = 0;
+    address_skip = 0;
+    data_skip = 0;
+    in_reset = 0;
+    reported = 0;
+    forever begin
+      @(posedge clk_i);
+      if (rst_ni !== 1'b1) begin
+        if (!in_reset && apart_active) begin
+          if (addresses > data_beats) data_skip = 1;
+          if (data_beats > addresses) address_skip = 1;
+        end
+        addresses = 0;
+        data_beats = 0;
+        answers = 0;
+        in_reset = 1;
+        reported = 0;
+        continue;
+      end
+      in_reset = 0;
+      if (bvalid_i === 1'b1 && !reported) begin
+        if (!(addresses > answers && data_beats > answers)) begin
+          report($sformatf(
+                 "B without a write awaiting it: %0d AW, %0d W and %0d B handshakes since the reset",
+                 addresses,
+                 data_beats,
+                 answers
+                 ));
+          reported = 1;
+        end
+      end
+      if (awvalid_o && awready_i) begin
+        if (address_skip) address_skip = 0;
+        else addresses++;
+      end
+      if (wvalid_o && wready_i) begin
+        if (data_skip) data_skip = 0;
+        else data_beats++;
+      end
+      if (bvalid_i && bready_o) begin
+        answers++;
+        responses_checked++;
+        reported = 0;
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Handshake counts since reset
   // --------------------------------------------------------------------------
   longint unsigned aw_handshakes;
