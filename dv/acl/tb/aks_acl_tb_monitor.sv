@@ -102,6 +102,11 @@ module aks_acl_tb_monitor
   longint unsigned                  reads_beside_writes;
   longint unsigned                  reads_of_open_writes;
 
+  // Halves of writes that a reset abandoned, still held by the host
+  int unsigned                      held_addresses;
+  int unsigned                      held_data;
+  write_t                           writes_abandoned        [            $];
+
   // --------------------------------------------------------------------------
   // Register map, as seen from the port
   // --------------------------------------------------------------------------
@@ -217,6 +222,26 @@ module aks_acl_tb_monitor
     command_room = 0;
     commands_taken = 0;
     commands_answered = 0;
+    held_addresses = 0;
+    held_data = 0;
+    writes_abandoned.delete();
+  endfunction
+
+  // A host that is not reset with the block still offers the second half of
+  // a write whose first half was taken before the reset. That half pairs
+  // with no write, and the register may read its reset value or the
+  // abandoned value until it is written again. Called after rst_ni rises.
+  function automatic void abandon_write(bit address_held, logic [REG_ADDR_W-1:0] address,
+                                        logic [31:0] data);
+    write_t write;
+    if (address_held) held_addresses++;
+    else held_data++;
+    write.address = address;
+    write.data = data;
+    write.strobe = 4'hF;
+    write.cycle = cycle;
+    write.number = 0;
+    writes_abandoned.push_back(write);
   endfunction
 
   function automatic void apply_write(write_t write);
@@ -324,6 +349,10 @@ module aks_acl_tb_monitor
   function automatic bit read_value_ok(read_t read, logic [31:0] data);
     logic [31:0] value;
     if (data === read.shadow) return 1;
+    foreach (writes_abandoned[index]) begin
+      if (writes_abandoned[index].address != read.address) continue;
+      if (value_after(writes_abandoned[index], read.address, value) && data === value) return 1;
+    end
     foreach (write_log[index]) begin
       if (write_log[index].number < read.writes_answered) continue;
       if (write_log[index].address != read.address) continue;
@@ -455,8 +484,14 @@ module aks_acl_tb_monitor
       in_reset = 0;
 
       // Write address and data, paired in the order they were taken
-      if (awvalid_i && awready_i) addresses_open.push_back(awaddr_i);
-      if (wvalid_i && wready_i) data_open.push_back('{'0, wdata_i, wstrb_i, 0, 0});
+      if (awvalid_i && awready_i) begin
+        if (held_addresses > 0) held_addresses--;
+        else addresses_open.push_back(awaddr_i);
+      end
+      if (wvalid_i && wready_i) begin
+        if (held_data > 0) held_data--;
+        else data_open.push_back('{'0, wdata_i, wstrb_i, 0, 0});
+      end
       while (addresses_open.size() > 0 && data_open.size() > 0) begin
         automatic write_t write = data_open.pop_front();
         write.address = addresses_open.pop_front();
@@ -495,7 +530,12 @@ module aks_acl_tb_monitor
                      bresp_i
                      ));
           end
-          if (bresp_i == AXI_OKAY) apply_write(write);
+          if (bresp_i == AXI_OKAY) begin
+            apply_write(write);
+            for (int index = writes_abandoned.size() - 1; index >= 0; index--) begin
+              if (writes_abandoned[index].address == write.address) writes_abandoned.delete(index);
+            end
+          end
           if (write.address == REG_COMMAND && write.strobe == 4'hF) begin
             if (bresp_i == AXI_SLVERR && command_room > 0) begin
               tb_error(

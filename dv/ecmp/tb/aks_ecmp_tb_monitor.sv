@@ -79,6 +79,11 @@ module aks_ecmp_tb_monitor
   longint unsigned        read_count;
   longint unsigned        level_reads;
 
+  // Halves of writes that a reset abandoned, still held by the host
+  int unsigned            held_addresses;
+  int unsigned            held_data;
+  write_t                 writes_abandoned [$];
+
   // --------------------------------------------------------------------------
   // Register map, as seen from the port
   // --------------------------------------------------------------------------
@@ -177,6 +182,46 @@ module aks_ecmp_tb_monitor
     requests_allowed = 0;
     beat_pending = 0;
     last_b_cycle = 0;
+    held_addresses = 0;
+    held_data = 0;
+    writes_abandoned.delete();
+  endfunction
+
+  // A host that is not reset with the block still offers the second half of
+  // a write whose first half was taken before the reset. That half pairs
+  // with no write, and the register may read its reset value or the
+  // abandoned value until it is written again. Called after rst_ni rises.
+  function automatic void abandon_write(bit address_held, address_t address, logic [31:0] data);
+    write_t write;
+    if (address_held) held_addresses++;
+    else held_data++;
+    write.address = address;
+    write.data = data;
+    write.strobe = 4'hF;
+    write.cycle = cycle;
+    writes_abandoned.push_back(write);
+  endfunction
+
+  // True when the register would read data after an abandoned write to it
+  function automatic bit abandoned_value(address_t address, logic [31:0] data);
+    staging_t        staged_kept;
+    logic     [31:0] kept        [3];
+    logic     [31:0] value;
+    logic     [31:0] compare;
+    bit              found;
+    found = 0;
+    foreach (writes_abandoned[index]) begin
+      if (writes_abandoned[index].address != address) continue;
+      staged_kept = staged;
+      kept = '{control, update_wait, int_enable};
+      apply_write(writes_abandoned[index]);
+      if (shadow_value(address, value, compare) && (data & compare) === (value & compare)) begin
+        found = 1;
+      end
+      staged = staged_kept;
+      {control, update_wait, int_enable} = {kept[0], kept[1], kept[2]};
+    end
+    return found;
   endfunction
 
   function automatic void apply_write(write_t write);
@@ -245,8 +290,10 @@ module aks_ecmp_tb_monitor
             read.address, expected, compare
         ) && (data & compare) !== (expected & compare) &&
             (data & compare) !== (read.expected & compare)) begin
-      tb_error($sformatf(
-               "%s returned 0x%08h, expected 0x%08h", name, data & compare, expected & compare));
+      if (!abandoned_value(read.address, data)) begin
+        tb_error($sformatf(
+                 "%s returned 0x%08h, expected 0x%08h", name, data & compare, expected & compare));
+      end
     end
 
     // Statuses and levels
@@ -294,13 +341,21 @@ module aks_ecmp_tb_monitor
 
       // Write address and data, paired in order
       if (awvalid_i && awready_i) begin
-        aw_queue.push_back(awaddr_i);
-        aw_cycles.push_back(now);
+        if (held_addresses > 0) begin
+          held_addresses--;
+        end else begin
+          aw_queue.push_back(awaddr_i);
+          aw_cycles.push_back(now);
+        end
       end
       if (wvalid_i && wready_i) begin
-        w_data_queue.push_back(wdata_i);
-        w_strobe_queue.push_back(wstrb_i);
-        w_cycles.push_back(now);
+        if (held_data > 0) begin
+          held_data--;
+        end else begin
+          w_data_queue.push_back(wdata_i);
+          w_strobe_queue.push_back(wstrb_i);
+          w_cycles.push_back(now);
+        end
       end
       while (aw_queue.size() > 0 && w_data_queue.size() > 0) begin
         write_t write;
@@ -338,7 +393,12 @@ module aks_ecmp_tb_monitor
           if (write.address == REG_COMMAND && write.strobe == 4'hF) begin
             scoreboard.command_answered(bresp_i, last_b_cycle, staging_copy());
           end
-          if (bresp_i == AXI_OKAY && write.strobe == 4'hF) apply_write(write);
+          if (bresp_i == AXI_OKAY && write.strobe == 4'hF) begin
+            apply_write(write);
+            for (int index = writes_abandoned.size() - 1; index >= 0; index--) begin
+              if (writes_abandoned[index].address == write.address) writes_abandoned.delete(index);
+            end
+          end
           if (write.address == REG_CTRL && write.strobe == 4'hF && !write.data[0]) begin
             requests_allowed = 0;
           end
