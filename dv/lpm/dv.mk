@@ -156,6 +156,8 @@ LPM_TESTS := \
   vrf:random_init:36:verilator \
   vrf:random_init:37:sim \
   vrf:random_init:37:verilator \
+  single:axil_reset_split:15:sim \
+  vrf:axil_reset_split:38:sim \
   $(LPM_UPDATE_TESTS)
 
 

@@ -564,6 +564,7 @@ module aks_tb;
   `include "aks_test_cover.svh"
   `include "aks_test_snapshot.svh"
   `include "aks_test_gate.svh"
+  `include "aks_test_axil_reset.svh"
 
   // Tests not claimed by a process of their own go to the update tests
   initial begin

@@ -3205,6 +3205,7 @@
       "update_model_m4": test_update_model_m4();
       "update_model_m5": test_update_model_m5();
       "update_model_ce1": test_update_model_ce1();
+      "axil_reset_split": test_axil_reset_split();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
