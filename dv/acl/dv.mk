@@ -82,7 +82,9 @@ ACL_TESTS := \
   acl1024:throughput:5:verilator \
   acl1024:latency:5:verilator \
   acl512:reset_in_clear:1:sim \
-  acl512:reset_in_clear:1:verilator
+  acl512:reset_in_clear:1:verilator \
+  acl512:axil_reset_split:1:sim \
+  acl512:axil_reset_split:1:verilator
 
 # Unit testbenches of the hit counters and the priority resolver
 ACL_UNIT_TESTS := \

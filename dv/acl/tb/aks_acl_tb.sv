@@ -420,6 +420,7 @@ module aks_acl_tb;
     `include "aks_acl_test_perf.svh"
     `include "aks_acl_test_gate.svh"
     `include "aks_acl_test_axil.svh"
+    `include "aks_acl_test_axil_reset.svh"
   endclass
 
   // --------------------------------------------------------------------------

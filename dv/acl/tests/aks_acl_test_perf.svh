@@ -356,6 +356,7 @@
       "reset_in_clear": test_reset_in_clear();
       "axil_protocol": test_axil_protocol();
       "axil_overlap": test_axil_overlap();
+      "axil_reset_split": test_axil_reset_split();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
