@@ -555,6 +555,10 @@ reset_first_cycle        Directed     In the first cycle after reset ends, a req
                                       request in the first cycle after the sweep.
 reset_traffic            Directed     A reset in mid-traffic, and the sweep after it
 reset_commands           Directed     A reset with commands queued and in flight
+axil_reset_split         Directed     A reset of 2 to 6 cycles between the AW and W handshakes of a
+                                      write, in either order, with the host not reset. Later writes
+                                      are read back, and a hash setting and a group written through
+                                      the staging registers are checked against the model.
 random_init              Directed     Random initial state of every flop and RAM, then a real reset edge
 random_traffic           Random       Groups of 1 to 4,096 buckets with random weights, every command
                                       kind and host procedure under traffic, random result backpressure

@@ -401,6 +401,7 @@ module aks_ecmp_tb;
     `include "aks_ecmp_test_reset.svh"
     `include "aks_ecmp_test_migration.svh"
     `include "aks_ecmp_test_perf.svh"
+    `include "aks_ecmp_test_axil_reset.svh"
   endclass
 
   // --------------------------------------------------------------------------

@@ -409,6 +409,7 @@
       "command_latency": test_command_latency();
       "weight_accuracy": test_weight_accuracy();
       "seed_independence": test_seed_independence();
+      "axil_reset_split": test_axil_reset_split();
       default: begin
         run_directed_test(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
