@@ -92,7 +92,8 @@ ECMP_TESTS := \
   ecmpg4k:group_bounds:4:sim \
   ecmpg4k:reset_first_cycle:4:sim \
   ecmpg4k:random_traffic:18:sim \
-  ecmp:axil_reset_split:1:sim
+  ecmp:axil_reset_split:1:sim \
+  ecmp:axil_reset_split:1:verilator
 
 # Unit testbenches: unit_NAME runs tb_aks_ecmp_NAME from dv/ecmp/unit/NAME
 ECMP_UNIT_TESTS := \
