@@ -34,7 +34,7 @@ key-to-result latency and the number of keys in flight (section 3.6). The
 SIZE register reports both.
 
 This specification describes the RTL whose BUILD register reads version
-0x0100 (release 1.0).
+0x0101 (release 1.1).
 
 1.2 Fixed figures
 -----------------
@@ -565,7 +565,7 @@ The full map is given in the table below.
 Offset     Name                Access  Reset        Fields
 =========  ==================  ======  ===========  ==================================================
 0x000      ID                  RO      0x414B_4143  [31:0] identifier, "AKAC" in ASCII
-0x004      BUILD               RO      0x0100_0000  [31:16] version 0x0100
+0x004      BUILD               RO      0x0101_0000  [31:16] version 0x0101
 0x008      SIZE                RO      see 6.3      [10:0] ENTRY_COUNT, [19:16] BANK_COUNT,
                                                     [28:24] RANGE_COUNT
 0x010      CTRL                RW      0x0          [0] ENABLE

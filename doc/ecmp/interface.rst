@@ -41,8 +41,8 @@ activity bits are kept in BUCKET_COUNT / 64 rows of 64 bits, and the sweep
 after reset takes sweep_length = max(GROUP_COUNT, BUCKET_COUNT) cycles
 (section 8). The SIZE register reports both parameters.
 
-This specification describes release 1.0, whose BUILD register reads
-version 0x0100.
+This specification describes release 1.1, whose BUILD register reads
+version 0x0101.
 
 1.2 Fixed figures
 -----------------
@@ -686,7 +686,7 @@ The full map is given in the table below.
 Offset     Name                Access  Reset        Fields
 =========  ==================  ======  ===========  ==================================================
 0x000      ID                  RO      0x414B_4543  [31:0] identifier, "AKEC" in ASCII
-0x004      BUILD               RO      0x0100_0000  [31:16] version 0x0100
+0x004      BUILD               RO      0x0101_0000  [31:16] version 0x0101
 0x008      SIZE                RO      see 6.3      [15:0] GROUP_COUNT, [31:16] BUCKET_COUNT
 0x010      CTRL                RW      0x0          [0] ENABLE
 0x014      STATUS              RO      0x1          [0] IDLE, [1] READY

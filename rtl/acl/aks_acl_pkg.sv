@@ -13,7 +13,7 @@ package aks_acl_pkg;
   localparam int unsigned BANK_MAX = 8;
   localparam int unsigned RANGE_COUNT = 16;
 
-  localparam logic [15:0] VERSION = 16'h0100;
+  localparam logic [15:0] VERSION = 16'h0101;
 
   // --------------------------------------------------------------------------
   // Field widths

@@ -14,7 +14,7 @@ package aks_ecmp_pkg;
   localparam int unsigned BUCKET_MAX = 16384;
   localparam int unsigned REGION_MAX = 4096;
 
-  localparam logic [15:0] VERSION = 16'h0100;
+  localparam logic [15:0] VERSION = 16'h0101;
 
   // --------------------------------------------------------------------------
   // Field widths

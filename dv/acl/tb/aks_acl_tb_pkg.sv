@@ -15,7 +15,7 @@ package aks_acl_tb_pkg;
 
   // Identification words of the interface specification, section 6.2
   localparam logic [31:0] SPEC_ID = 32'h414B_4143;
-  localparam logic [15:0] SPEC_VERSION = 16'h0100;
+  localparam logic [15:0] SPEC_VERSION = 16'h0101;
 
   typedef logic [KEY_DATA_W-1:0] key_bits_t;
   typedef logic [KEY_USER_W-1:0] user_bits_t;

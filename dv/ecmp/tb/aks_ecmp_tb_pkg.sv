@@ -54,7 +54,7 @@ package aks_ecmp_tb_pkg;
   localparam address_t REG_STATUS_CODES = 12'h120;
 
   localparam logic [31:0] SPEC_ID = 32'h414B_4543;
-  localparam logic [15:0] SPEC_VERSION = 16'h0100;
+  localparam logic [15:0] SPEC_VERSION = 16'h0101;
 
   // --------------------------------------------------------------------------
   // Commands, codes and limits
