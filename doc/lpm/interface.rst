@@ -678,7 +678,7 @@ given next hop. A delete clears it, or ends with NOT_FOUND when it is not
 set. Neither touches memory.
 
 A delete of the default route when none is set ends with NOT_FOUND as soon
-as it reaches the head of the command FIFO. Any other default-route command
+as it reaches the issue stage (section 7.6). Any other default-route command
 waits until every earlier command has ended. It then places a marker behind
 every lookup already taken, and writes the register once all those lookups
 have been released. Commands behind it wait
@@ -914,7 +914,7 @@ Requests                                          Outcome
 ================================================  ===================================================
 Two commands changing different entries of one    Both take effect. Each write strobes only its own
 beat                                              entries, and the order of the writes is free.
-Two commands with overlapping ranges              The later one waits at the FIFO head until the
+Two commands with overlapping ranges              The later one waits at the issue stage until the
                                                   earlier one ends.
 A lookup and an update on one entry               The lookup returns the entry before or after the
                                                   write.
@@ -974,10 +974,9 @@ Lookup latency  L + 16 cycles                                 An unblocked direc
                                                               valid. L is the latency of its first-level
                                                               read. Unblocked means no older result waiting
                                                               on the stream, the result sink ready and no
-                                                              request queued ahead of it. A response with ID
-                                                              0 to 251 that its memory port holds ahead of
-                                                              its own blocks it. Responses on other ports,
-                                                              and responses with ID 252 to 255, don't block
+                                                              request queued ahead of it. Responses of
+                                                              earlier reads, update reads included, that
+                                                              reach the block ahead of its own don't block
                                                               it.
 Update latency  Le + Lf + Lp + 64 cycles                      A group-creating add, from the handshake of its
                                                               CMD_PUSH write to the B handshake of its pointer
