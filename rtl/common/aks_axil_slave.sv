@@ -49,49 +49,44 @@ module aks_axil_slave #(
   // ==========================================================================
   // Write channel
   // ==========================================================================
-  logic              aw_ready_q;
-  logic              aw_held_q;
-  logic              aw_held_d;
+  logic              write_ready_q;
+  logic              write_ready_d;
+  logic              write_held_q;
+  logic              write_held_d;
   logic [ADDR_W-1:0] aw_addr_q;
-  logic              w_ready_q;
-  logic              w_held_q;
-  logic              w_held_d;
   logic [DATA_W-1:0] w_data_q;
   logic [STRB_W-1:0] w_strb_q;
   logic              b_valid_q;
   logic              b_valid_d;
   logic [       1:0] b_resp_q;
-  logic              aw_fire;
-  logic              w_fire;
+  logic              write_fire;
   logic              b_fire;
   logic              write_go;
 
-  assign aw_fire   = s_axil_awvalid_i && aw_ready_q;
-  assign w_fire    = s_axil_wvalid_i && w_ready_q;
-  assign b_fire    = b_valid_q && s_axil_bready_i;
+  // AWREADY and WREADY are one register, raised only after both valids have
+  // been seen with the slot free. A write is thus never half taken, because a
+  // reset would leave that half to be paired with half of a later write.
+  assign write_fire    = s_axil_awvalid_i && s_axil_wvalid_i && write_ready_q;
+  assign b_fire        = b_valid_q && s_axil_bready_i;
 
-  // Address and data are taken while the previous response waits, and the
-  // write itself waits for the response register to be free
-  assign write_go  = aw_held_q && w_held_q && !b_valid_q;
+  // The next write is taken while the previous response waits, and the write
+  // itself waits for the response register to be free
+  assign write_go      = write_held_q && !b_valid_q;
 
-  assign aw_held_d = (aw_held_q && !write_go) || aw_fire;
-  assign w_held_d  = (w_held_q && !write_go) || w_fire;
-  assign b_valid_d = (b_valid_q && !b_fire) || write_go;
+  assign write_held_d  = (write_held_q && !write_go) || write_fire;
+  assign write_ready_d = s_axil_awvalid_i && s_axil_wvalid_i && !write_held_d;
+  assign b_valid_d     = (b_valid_q && !b_fire) || write_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_ready_q <= 1'b0;
-      w_ready_q  <= 1'b0;
-      aw_held_q  <= 1'b0;
-      w_held_q   <= 1'b0;
-      b_valid_q  <= 1'b0;
-      b_resp_q   <= RESP_OKAY;
+      write_ready_q <= 1'b0;
+      write_held_q  <= 1'b0;
+      b_valid_q     <= 1'b0;
+      b_resp_q      <= RESP_OKAY;
     end else begin
-      aw_ready_q <= !aw_held_d;
-      w_ready_q  <= !w_held_d;
-      aw_held_q  <= aw_held_d;
-      w_held_q   <= w_held_d;
-      b_valid_q  <= b_valid_d;
+      write_ready_q <= write_ready_d;
+      write_held_q  <= write_held_d;
+      b_valid_q     <= b_valid_d;
       if (write_go) begin
         b_resp_q <= write_error_i ? RESP_SLVERR : RESP_OKAY;
       end
@@ -99,17 +94,15 @@ module aks_axil_slave #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (aw_fire) begin
+    if (write_fire) begin
       aw_addr_q <= s_axil_awaddr_i;
-    end
-    if (w_fire) begin
-      w_data_q <= s_axil_wdata_i;
-      w_strb_q <= s_axil_wstrb_i;
+      w_data_q  <= s_axil_wdata_i;
+      w_strb_q  <= s_axil_wstrb_i;
     end
   end
 
-  assign s_axil_awready_o = aw_ready_q;
-  assign s_axil_wready_o  = w_ready_q;
+  assign s_axil_awready_o = write_ready_q;
+  assign s_axil_wready_o  = write_ready_q;
   assign s_axil_bvalid_o  = b_valid_q;
   assign s_axil_bresp_o   = b_resp_q;
 
@@ -193,13 +186,35 @@ module aks_axil_slave #(
                         })
   `AKS_ASSERT_NEVER(write_while_response_a, write_go && b_valid_q)
   `AKS_ASSERT_NEVER(read_while_data_a, read_go && r_valid_q)
-  `AKS_ASSERT_NEVER(
-      ready_while_held_a,
-      (aw_ready_q && aw_held_q) || (w_ready_q && w_held_q) || (ar_ready_q && ar_held_q))
+  `AKS_ASSERT_NEVER(ready_while_held_a,
+                    (write_ready_q && write_held_q) || (ar_ready_q && ar_held_q))
+  `AKS_ASSERT(aw_with_w_a,
+              (s_axil_awvalid_i && s_axil_awready_o) == (s_axil_wvalid_i && s_axil_wready_o))
   `AKS_ASSERT(error_data_zero_a,
               s_axil_rvalid_o && s_axil_rresp_o != RESP_OKAY |-> s_axil_rdata_o == '0)
   `AKS_ASSERT_KNOWN(valid_known_a, {s_axil_bvalid_o, s_axil_rvalid_o, write_valid_o, read_valid_o})
   `AKS_ASSERT_KNOWN(ready_known_a, {s_axil_awready_o, s_axil_wready_o, s_axil_arready_o})
+
+`ifndef AKS_ASSERT_OFF
+  // Writes taken on AW and W and not yet answered on B
+  logic [1:0] writes_open_q;
+  logic       write_taken;
+  logic       b_taken;
+
+  assign write_taken = s_axil_awvalid_i && s_axil_awready_o && s_axil_wvalid_i && s_axil_wready_o;
+  assign b_taken     = s_axil_bvalid_o && s_axil_bready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_open_q <= '0;
+    end else if (write_taken != b_taken) begin
+      writes_open_q <= write_taken ? writes_open_q + 1'b1 : writes_open_q - 1'b1;
+    end
+  end
+
+  `AKS_ASSERT(b_after_write_a, s_axil_bvalid_o |-> writes_open_q != '0)
+  `AKS_ASSERT(writes_open_max_a, writes_open_q <= 2'd2)
+`endif
 
   // Block side
   `AKS_ASSERT(write_known_a, write_valid_o |-> !$isunknown({write_addr_o, write_strb_o,
