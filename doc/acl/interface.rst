@@ -126,6 +126,15 @@ s_axil_rvalid_o     out  1
 s_axil_rready_i     in   1
 ==================  ===  =====  ===========================================
 
+The port takes the address and data of a write together, in one cycle, once
+both are valid. s_axil_awready_o and s_axil_wready_o are one signal. It is
+high in the cycle after a cycle in which s_axil_awvalid_i and
+s_axil_wvalid_i are both high and every write taken before was performed in
+that cycle or earlier. The AW and W handshakes of a write therefore take
+place in the same cycle, at the earliest in the cycle after both valids are
+high. The host must raise both valids without waiting for either ready, as
+AXI4 requires.
+
 A write takes effect before its B response is sent, and writes take effect
 in the order of their B responses. A read returns state sampled after its AR
 handshake, so it sees every write whose B handshake came before that AR
@@ -735,13 +744,16 @@ entry, one entry per cycle. The clear ends, and STATUS.READY is set, no later
 than ENTRY_COUNT + 8 cycles after the internal reset ends. During the clear:
 
 * s_key_tready_o is low.
-* The control port does not wait for the clear. s_axil_awready_o,
-  s_axil_wready_o and s_axil_arready_o rise within two cycles after the
-  internal reset ends, so STATUS can be polled. An access presented earlier,
-  for example in the first cycle after rst_ni rises, is held by the host
-  until its ready rises and is then performed normally. An access held
-  from the first cycle after rst_ni rises is therefore taken no later than
-  the fourth rising edge of clk_i after rst_ni rises.
+* The control port does not wait for the clear. s_axil_arready_o rises on
+  the first rising edge of clk_i after the internal reset ends, so STATUS
+  can be polled. s_axil_awready_o and s_axil_wready_o rise on the rising
+  edge that ends the first cycle after the internal reset in which
+  s_axil_awvalid_i and s_axil_wvalid_i are both high (section 2.3). An
+  access presented earlier, for example in the first cycle after rst_ni
+  rises, is held by the host until its ready rises and is then performed
+  normally. An access held from the first cycle after rst_ni rises, for a
+  write both its address and its data, is therefore taken no later than the
+  fourth rising edge of clk_i after rst_ni rises.
 * COMMAND writes are accepted into the command FIFO, and the commands wait
   there until the clear has ended.
 

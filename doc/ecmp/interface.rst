@@ -140,13 +140,23 @@ s_axil_rready_i     in   1
 
 The port takes a write's address and data while the B response of the
 previous write waits, and takes a read address while the previous read data
-waits. Reads and writes proceed independently of each other. A write is
-performed in the first cycle that follows both its AW and W handshakes and in
-which no earlier B response is waiting, and its B response is valid from the
-next cycle. Writes therefore take effect in the order of their B responses.
-A read is performed in the first cycle that follows its AR handshake and in
-which no earlier read data is waiting. It returns the state of that cycle, so
-it sees every write whose B handshake came before its AR handshake.
+waits. Reads and writes proceed independently of each other.
+
+The address and data of a write are taken together, in one cycle, once both
+are valid. s_axil_awready_o and s_axil_wready_o are one signal. It is high
+in the cycle after a cycle in which s_axil_awvalid_i and s_axil_wvalid_i are
+both high and every write taken before was performed in that cycle or
+earlier. The AW and W handshakes of a write therefore take place in the same
+cycle, at the earliest in the cycle after both valids are high. The host
+must raise both valids without waiting for either ready, as AXI4 requires.
+
+A write is performed in the first cycle that follows both its AW and W
+handshakes and in which no earlier B response is waiting, and its B response
+is valid from the next cycle. Writes therefore take effect in the order of
+their B responses. A read is performed in the first cycle that follows its
+AR handshake and in which no earlier read data is waiting. It returns the
+state of that cycle, so it sees every write whose B handshake came before
+its AR handshake.
 
 3 Resolution
 ============
@@ -866,13 +876,16 @@ cycle sweep_length on. During the sweep:
   sweep_length. A command that has waited UPDATE_WAIT cycles or more by
   then is forced in that cycle (section 4.4), so the first request is taken
   after it.
-* The control port does not wait for the sweep. s_axil_awready_o,
-  s_axil_wready_o and s_axil_arready_o rise within two cycles after cycle 0,
-  so STATUS can be polled and CTRL written. An access presented earlier, for
-  example in cycle 0, is held by the host until its ready rises and is then
-  performed normally. An access held from the first cycle after rst_ni rises
-  is therefore taken no later than the fourth rising edge of clk_i after
-  rst_ni rises.
+* The control port does not wait for the sweep. s_axil_arready_o is high
+  from cycle 1, so STATUS can be polled. s_axil_awready_o and
+  s_axil_wready_o are high in the cycle after the first cycle, from cycle 0
+  on, in which s_axil_awvalid_i and s_axil_wvalid_i are both high (section
+  2.3), so a write held in cycle 0 is taken in cycle 1 and CTRL can be
+  written. An access presented earlier, for example in cycle 0, is held by
+  the host until its ready rises and is then performed normally. An access
+  held from the first cycle after rst_ni rises, for a write both its
+  address and its data, is therefore taken no later than the fourth rising
+  edge of clk_i after rst_ni rises.
 * COMMAND writes are accepted into the command FIFO, and the commands wait
   there until the sweep has ended. They issue from cycle sweep_length on.
 * STATUS.READY is clear. It is set within two cycles after the sweep ends.

@@ -643,11 +643,13 @@ the sum.
 ====================
 
 The control port's channels are the shared AXI4-Lite slave (aks_axil_slave)
-that every block uses. It captures AW and W separately and performs the write
-once both are held and no B response waits, so the next address and data can
-be taken while a response waits. A read is decoded once its address is held
-and no R data waits. Single registers are decoded on the full address, and
-register arrays by block.
+that every block uses. It takes AW and W together, with one registered ready
+raised in the cycle after both valids are seen with no write held, so a reset
+never leaves half of a write taken to be paired with half of the next. It
+performs the write once it is held and no B response waits, so the next
+address and data can be taken while a response waits. A read is decoded once
+its address is held and no R data waits. Single registers are decoded on the
+full address, and register arrays by block.
 
 The read multiplexer, the counters and the group-count snapshot are placed
 in aks_cs_regs, below aks_ctrl_status. The event inputs

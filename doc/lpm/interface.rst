@@ -185,6 +185,14 @@ s_axil_rvalid_o     out  1
 s_axil_rready_i     in   1
 ==================  ===  =====  ===========================================
 
+The address and data of a write are taken together, in one cycle, once both
+are valid. s_axil_awready_o and s_axil_wready_o are one signal. It is high
+in the cycle after a cycle in which s_axil_awvalid_i and s_axil_wvalid_i are
+both high and every write taken before was performed in that cycle or
+earlier. The AW and W handshakes of a write therefore take place in the same
+cycle, at the earliest in the cycle after both valids are high. The host
+must raise both valids without waiting for either ready, as AXI4 requires.
+
 The slave performs one write and one read at a time. The address and data
 of the next write can be accepted while the B response of the previous write
 waits, and that write is performed only after the B handshake. Likewise the
@@ -209,6 +217,8 @@ A reset does the following:
   result presented on a stream but not yet accepted is lost.
 * Queued and executing commands are discarded, and no status is returned
   for them. Queued statuses are lost.
+* A control access in progress is abandoned, and its response is never
+  sent.
 * Outstanding AXI transactions are abandoned. The block forgets them and
   will not accept their responses.
 * Every group is marked free. The allocator then sweeps its bitmap, which
@@ -218,10 +228,16 @@ A reset does the following:
 While the internal reset is asserted, every valid and ready output is low
 (key TREADY, result TVALID, AWVALID, WVALID, BREADY, ARVALID, RREADY,
 AWREADY, WREADY, BVALID, ARREADY, RVALID) and irq_o is low, so no port
-accepts a transfer while the logic behind it is in reset. A control access
-presented in the first cycle after rst_ni rises is held until the internal
-reset ends and is then performed normally. Keys are not accepted after reset
-until software sets CTRL.ENABLE.
+accepts a transfer while the logic behind it is in reset. The host need not
+be reset with the block. A control access held valid across the reset is
+taken normally once its ready rises. ARREADY rises on the first rising edge
+of clk_i after the internal reset ends. AWREADY and WREADY rise on the
+rising edge that ends the first cycle after the internal reset in which
+AWVALID and WVALID are both high (section 2.4). A control access held from
+the first cycle after rst_ni rises, for a write both its address and its
+data, is therefore taken no later than the fourth rising edge of clk_i after
+rst_ni rises. Keys are not accepted after reset until software sets
+CTRL.ENABLE.
 
 Commands can be pushed as soon as the control port is out of reset. A
 command that needs a new group waits for the sweep. Every other command
