@@ -333,14 +333,17 @@ def main():
     parser.add_argument("block", help="block name, as in rtl/BLOCK and dv/BLOCK")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--count", type=int, default=30, help="rows to add, half of each class")
+    parser.add_argument("--class", dest="kind", choices=["control", "data"],
+                        help="draw every row from this class, to replace rows of it that left")
     parser.add_argument("--root", type=Path, default=repository,
                         help="tree whose RTL is drawn from (default: this repository)")
     parser.add_argument("--table", type=Path,
                         help="table to add to (default: dv/BLOCK/mutants/mutants.csv)")
     args = parser.parse_args()
 
-    if args.count <= 0 or args.count % 2:
-        raise SystemExit("mutants_draw.py: --count must be even, half control and half data")
+    if args.count <= 0 or (args.kind is None and args.count % 2):
+        raise SystemExit("mutants_draw.py: --count must be even, half control and half data, "
+                         "unless --class is given")
     root = args.root.resolve()
     folder = repository / "dv" / args.block / "mutants"
     settings_path = folder / SETTINGS_NAME
@@ -357,16 +360,19 @@ def main():
     taken = {(row["file"], int(row["line"])) for row in rows}
 
     pool = candidates(root, settings, taken)
-    half = args.count // 2
-    for kind, spots in pool.items():
-        if len(spots) < half:
-            raise SystemExit(f"mutants_draw.py: only {len(spots)} {kind} lines to draw {half} from")
+    if args.kind:
+        wanted = {args.kind: args.count}
+    else:
+        wanted = {"control": args.count // 2, "data": args.count // 2}
+    for kind, count in wanted.items():
+        if len(pool[kind]) < count:
+            raise SystemExit(f"mutants_draw.py: only {len(pool[kind])} {kind} lines to draw {count} from")
 
     prefix = settings["prefix"]
     next_id = 1 + max((int(row["id"][len(prefix):]) for row in rows), default=0)
     added = []
-    for kind in ("control", "data"):
-        for spot in shuf(pool[kind], half, f"aks_{args.block}_mutants:{args.seed}:{kind}"):
+    for kind, count in wanted.items():
+        for spot in shuf(pool[kind], count, f"aks_{args.block}_mutants:{args.seed}:{kind}"):
             relative, number = spot.rsplit(":", 1)
             code = code_of((root / relative).read_text().splitlines()[int(number) - 1])
             options = faults(code)
@@ -394,7 +400,8 @@ def main():
         writer.writeheader()
         writer.writerows(rows + added)
     with (table.parent / "draws.txt").open("a") as handle:
-        handle.write(f"seed {args.seed} count {args.count} first {added[0]['id']}\n")
+        kind = f" class {args.kind}" if args.kind else ""
+        handle.write(f"seed {args.seed} count {args.count}{kind} first {added[0]['id']}\n")
 
     print(f"mutants_draw.py: added {len(added)} rows to {table} with seed {args.seed}")
     return 0
