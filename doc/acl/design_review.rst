@@ -10,7 +10,8 @@ RTL was written, by working concrete cases through it: requests that meet on
 one entry, full FIFOs, commands queued behind one another, and the latency
 and credit budgets. Every fault found was fixed in the architecture. The
 table below lists each fault with its failing case, severity, fix and the
-tests or runs that cover it.
+tests or runs that cover it. Row A6 was found later, in the AXI4-Lite slave
+that the block shares with the other Aksu blocks.
 
 ===  ==============================================  ========  ============================================  ========================================
 No.  Failing case                                    Severity  Fix                                           Covered by
@@ -48,6 +49,14 @@ A5   At ENTRY_COUNT 1,024 the tree has ten levels,   Low       tree_stages, the 
      fourth stage lengthens the credit loop past a             in the package, and the credits cover the
      result FIFO sized for 512 entries, and the key            whole loop, the registered credit return
      rate falls to about 0.9.                                  included.
+A6   A reset of the block falls between the AW and   High      The slave raises AWREADY and WREADY as one    Directed test axil_reset_split, and the
+     W handshakes of a CMD_ACTION write. The host              register, only in the cycle after both        assertions aw_with_w_a and
+     is not reset and holds WVALID, so the slave               valids were seen, so AW and W are always      b_after_write_a of aks_axil_slave
+     takes that W after the reset and pairs it with            taken in one cycle and no write is ever half
+     the next write's AW. Every later write is                 taken.
+     performed with the data of the write before
+     it, and its B comes before its own W
+     handshake.
 ===  ==============================================  ========  ============================================  ========================================
 
 A covering test that fails is listed in the known-issues list with its

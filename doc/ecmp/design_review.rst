@@ -11,7 +11,8 @@ that meet on one bucket or activity row, migrations of two groups that share
 a row, migrations under full load, resets and the first cycles after them,
 and the latency, credit and throughput budgets. Every fault found was fixed
 in the architecture. The table below lists each fault with its failing case,
-severity, fix and the tests that cover it.
+severity, fix and the tests that cover it. Row E5 was found later, in the
+AXI4-Lite slave that the block shares with the other Aksu blocks.
 
 ===  ==============================================  ========  ============================================  ========================================
 No.  Failing case                                    Severity  Fix                                           Covered by
@@ -51,6 +52,14 @@ E4   The test list had a request in the first        Low       Both cases were a
      falls inside the sweep: an AXI4-Lite access
      then, and a request offered then, which must
      see s_req_tready_o low.
+E5   A reset of the block falls between the AW and   High      The slave raises AWREADY and WREADY as one    Directed test axil_reset_split, and the
+     W handshakes of a CMD_HASH_SEED write. The                register, only in the cycle after both        assertions aw_with_w_a and
+     host is not reset and holds WVALID, so the                valids were seen, so AW and W are always      b_after_write_a of aks_axil_slave
+     slave takes that W after the reset and pairs              taken in one cycle and no write is ever half
+     it with the next write's AW. Every later write            taken.
+     is performed with the data of the write before
+     it, so bucket and group commands are built
+     from shifted registers.
 ===  ==============================================  ========  ============================================  ========================================
 
 A covering test that fails is listed in the known-issues list with its
