@@ -214,10 +214,10 @@ has a round-robin arbiter over the four response lanes, and a lane that
 loses keeps its beat and stalls only its own port. The winning response is
 decoded in the same cycle:
 
+* Any error is a memory error, whatever the entry holds.
 * A first-level entry with valid and extended set goes to the bank's
   re-issue FIFO as (slot index, group).
-* A group entry with valid and extended set, or any error, is a memory
-  error.
+* A group entry with valid and extended set is a memory error.
 * Anything else is final. The outcome (error, valid, depth, data) is
   written into the bank's 256 x 32 RAM and the slot's done bit is set.
 
@@ -529,13 +529,10 @@ follows.
   it starts, and the issue stage starts at most one command every three
   cycles, so two reads of e meet only when another context re-reads e after
   a failed pointer or collapse write.
-* Response of e on the bus. It is taken as soon as the R slice has room. The
-  slice frees a place two cycles after the beat at the front of the port's
-  path is taken by its lane, and that beat waits at most three cycles for
-  its completion-buffer bank, or for the modify stage when it is an update
-  beat, unless responses of e of other ports go first. The wait is therefore
-  at most six cycles when the other contexts have no response of e at the
-  modify stage.
+* Response of e on the bus. It is taken as soon as the R slice has room.
+  Only a lookup beat that waits for its completion-buffer bank can fill the
+  slice, and it waits at most three cycles (section 2.2), so the wait is at
+  most three cycles, within the six that this budget allows.
 * Response of e at the modify stage. It waits for an update beat already
   shown on its own lane, and each of the two waits for at most one beat of
   each other lane shown before it, so the wait is at most seven cycles.

@@ -273,3 +273,81 @@ cycles, and the stage still takes one response per cycle. A lookup is passed
 over once per read of e, and at one update every 400 cycles the reads of e
 take a negligible share of the AR cycles, so the throughput target is
 unaffected.
+
+6 Update Beat FIFO and Control Write Handshake
+==============================================
+
+Release 1.2 gave each read port a FIFO of update beats beside its lookup
+response register, and changed the AXI4-Lite slave shared by every Aksu block
+to take the AW and W of a write in one cycle (Aksu-LPM Microarchitecture,
+sections 2.2, 2.4 and 6). Rows 27 and 28 are the faults that the change
+mends. The changed read path and the lookup latency budget were then
+reviewed against the requirements, the Interface Specification and the
+microarchitecture by working concrete cases through them, and rows 29 to 31
+list the faults found.
+
+===  ==============================================  ===============  ============================================  ========================================
+No.  Failing case                                    Severity         Fix                                           Covered by
+===  ==============================================  ===============  ============================================  ========================================
+27   Four /16 adds run in the four contexts, and     Target missed    After the ID table read an update beat        lookup_behind_updates (one to eight
+     the memory returns their first-level update                      enters a FIFO of update beats of              beats ahead, L + 12) and
+     reads on port P back to back at latency 2,                       WRITE_QUEUE_DEPTH (8) entries per port, and   lookup_latency_urgent, both builds, and
+     followed by the beat of direct lookup K. Each                    a lookup beat enters a lookup response        update_beat_room_a
+     update beat holds the port's response register                   register of its own. Every update read holds
+     until the modify stage takes it, which serves                    a place in its port's write queue until the
+     the four lanes one beat per cycle, so each                       modify stage finishes it, so the FIFO never
+     beat ahead holds K for three to four cycles. K                   fills and update beats never hold the R path
+     is unblocked, and its result is valid at L +                     (microarchitecture, section 2.2).
+     15 to L + 18 with two beats ahead and at L +
+     21 to L + 24 with four.
+28   A reset of the block falls between the AW and   Data corruption  The AXI4-Lite slave raises AWREADY and        axil_reset_split, both builds, and
+     W handshakes of a CMD_PREFIX write. The host                     WREADY as one register, only in the cycle     aw_with_w_a and b_after_write_a of
+     is not reset and holds WVALID, so the control                    after both valids were seen, so AW and W are  aks_axil_slave
+     port takes that W after the reset and pairs it                   always taken in one cycle and no write is
+     with the next write's AW. Every later write is                   ever half taken.
+     performed with the data of the write before
+     it, and commands install routes built from
+     shifted registers with status OK.
+29   On port 0 an earlier direct lookup B and then   Target missed    None yet. Bank conflicts could be removed by  lookup_behind_lookups, both builds,
+     lookup K, both for completion-buffer bank 0,                     a result RAM per lane with a lane record per  which fails and is listed in
+     return back to back, while ports 1 to 3 each                     slot, or reduced by granting each bank to     dv/lpm/known_issues.txt
+     return two bank-0 beats of later keys in the                     its oldest lookup with a bounded number of
+     same cycles, and bank 0 last granted lane 0.                     losses for a lane. Section 2.4 lists the
+     Round robin grants lanes 1 to 3, then B, lanes                   sources of delay.
+     1 to 3 again, then K. K is unblocked, and its
+     result is valid at L + 18. Each lookup beat
+     ahead of K on its port that loses its bank
+     adds up to three cycles (L + 15 + 3k), and
+     aks_lpm_vrf adds the other stream's turns at
+     the intake and release arbiters (L + 16 + 7k).
+30   Sixteen earlier direct lookups of K's stream    Specification    None yet. The target's conditions would need  lookup_behind_lookups (earlier keys on
+     are answered on the four ports in the four                       to count older lookups of the stream that     the other ports), both builds, listed in
+     cycles before K's own answer. None of their                      are not yet released, for example by timing   dv/lpm/known_issues.txt
+     results has been presented yet, so none is an                    K from the later of its key handshake and
+     older result waiting on the stream, and K is                     the acceptance of the result ahead of it.
+     unblocked as section 10 of the Interface
+     Specification defines it. K's result is
+     released behind sixteen others, one per cycle,
+     at about L + 27. No design that releases
+     results in key order meets L + 16 here.
+31   Lookup K's first-level request is pushed into   Inconsistent     None yet. Section 10 of the Interface         Not covered
+     port P's queue in the same cycle as an earlier  text             Specification does not say whether a request
+     lookup's group re-read, and an update read and                   pushed in the same cycle is queued ahead of
+     a read of e follow in the next two cycles.                       the lookup. Counted as ahead, no later
+     Round robin grants the group queue, then the                     request can pass the lookup, because a
+     update queue, and the read of e takes the next                   first-level request is arbitrated in the
+     AR, so K's AR issues three cycles late, at L +                   cycle after its push.
+     15 with no other contention.
+===  ==============================================  ===============  ============================================  ========================================
+
+The following were worked and hold. The FIFO of update beats cannot
+overflow, because each beat in it holds one of its port's eight write-queue
+places, and an update beat leaves the ID table stage in the cycle after it
+arrives, so update beats add nothing to a lookup. RREADY is low for at most
+three cycles in a row, and a response of e now waits at most three cycles
+on the bus, within the six that section 4.5 allows. The re-issue FIFO still
+has room for every slot of its bank, and group beats contend at the banks
+like any other lookup beat. Read errors return their write-queue places,
+and every new stage is reset with the block. The modify-stage order and the
+path of responses of e are unchanged, so the update latency bound stays at
+63 cycles. The uncontended lookup pipeline recounts to L + 12.
