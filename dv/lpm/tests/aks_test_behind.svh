@@ -12,6 +12,7 @@
   localparam int unsigned BEHIND_QUIET_LIMIT = 20_000;
   localparam int unsigned BEHIND_RELEASE_LIMIT = 64;
   localparam int unsigned BEHIND_RESULT_LIMIT = 2_000;
+  localparam int unsigned BEHIND_ISSUE_LIMIT = 500;
   localparam int unsigned BEHIND_COUNTS[8] = '{1, 2, 3, 4, 5, 6, 7, 8};
 
   typedef struct {
@@ -201,11 +202,18 @@
     end
     behind_watch_on = 1;
 
-    // Four /16 adds back to back
+    // Four /16 adds, each seen issuing before the next is pushed. A push can
+    // outlast the quiet window, so the last add would otherwise start reading
+    // only after the ports were taken as quiet.
     first_add = model.version_count;
     for (int unsigned range = 0; range < BEHIND_RANGES; range++) begin
       update_allow_next(code_bit(ST_OK));
       update_add(vrf, ranges[range], 16);
+      waited = 0;
+      while (behind_outstanding[range] <= 0 && waited < BEHIND_ISSUE_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
     end
     behind_wait_quiet(title);
     for (int unsigned range = 0; range < BEHIND_RANGES; range++) begin
