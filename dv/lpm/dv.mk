@@ -45,6 +45,7 @@ LPM_UPDATE_TESTS := \
   single:update_bound_reads:153:sim \
   single:lookup_latency_urgent:156:sim \
   single:lookup_behind_updates:158:sim \
+  single:lookup_behind_lookups:160:sim \
   single:update_group_queue_full:148:sim \
   single:update_random:119:sim \
   single:update_model_u1:120:sim \
@@ -81,6 +82,7 @@ LPM_UPDATE_TESTS := \
   vrf:update_bound_reads:253:sim \
   vrf:lookup_latency_urgent:256:sim \
   vrf:lookup_behind_updates:258:sim \
+  vrf:lookup_behind_lookups:260:sim \
   vrf:update_group_queue_full:248:sim \
   vrf:update_random:219:sim \
   vrf:update_model_u1:220:sim \

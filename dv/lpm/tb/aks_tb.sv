@@ -591,5 +591,6 @@ module aks_tb;
   // Included after every other process, so that the random seeds of those
   // processes, and with them every other test, stay as they were
   `include "aks_test_behind.svh"
+  `include "aks_test_lookups.svh"
 
 endmodule
