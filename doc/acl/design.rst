@@ -478,6 +478,26 @@ any check of the RAM macro models against the platform's macros, which have
 no model. Each is listed with its reason in the block's known-issues list.
 The block has no scan (section 5).
 
+Release 1.1 is the RTL whose BUILD register reads 0x0101. It differs from
+release 1.0 only in the AXI4-Lite slave shared with the other Aksu blocks,
+which takes the AW and W of a write in one cycle, so a reset between them
+can no longer shift later writes (design review row A6, test
+axil_reset_split). Mutant A06 left the table because its line is gone, and
+A31 was drawn in its place. A31 survives random_rules and is waived,
+because it only makes the intake load its mask copies on every slot, and an
+entry write reads them only after its own bubble has loaded them.
+dv/acl/mutants/a31_equiv.ys proves the block with and without it equal at 8
+entries in 2 banks. The following were run on this
+RTL, each to a pass: make ci through the continuous-integration entry on a
+clean clone (every ACL run, coverage 97.4% of lines and 95.0% of branches
+with 22 of 22 cover points, the proofs, 29 mutants killed and A31 waived),
+make synth (+50.2 ps by the layout estimate, -51.0 ps on tree stage T1
+without buffer trees), the layout of aks_acl at 512 entries (setup +845.0 /
++1755.8 ps and hold +44.9 / +21.7 ps at WC / BC, 0 unrouted nets, 0 DRC
+violations), the equivalence of the routed and the synthesized netlists with
+the RTL, and all_match and a reset from X on the synthesized netlist. What
+was not run for release 1.0 was not run for it either.
+
 After the release the test axil_overlap was added. It holds two COMMAND
 writes, a staging write and a COMMAND write in either order, and reads of the
 registers being written open on the control port at once. It runs first with

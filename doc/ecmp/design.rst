@@ -673,3 +673,10 @@ Not run: a gate-level simulation of the routed netlist with delays, a
 top-level test or unit testbench run at 16,384 buckets in make ci (the
 offset proof runs at that size), and the proofs at the shipped size.
 What the proofs and tests leave open is listed in dv/ecmp/known_issues.txt.
+
+Release 1.1 is the RTL whose BUILD register reads 0x0101. It differs from
+release 1.0 only in the AXI4-Lite slave shared with the other Aksu blocks,
+which takes the AW and W of a write in one cycle, so a reset between them
+can no longer shift later writes (design review row E5, test
+axil_reset_split). The runs listed above for release 1.0 were repeated on
+it, each to a pass, and the figures they measured are in the README.

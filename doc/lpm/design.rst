@@ -584,12 +584,12 @@ update_latency_40, 250  Adds one or two at a time under lookup traffic         2
 update_throughput       Adds beside 100,000 keys at one key per cycle          29 to 30
 update_fill_aligned     Four adds whose reads of e are answered in one cycle   53
 update_fill_overlap     Two and four adds back to back at latency 100          29
-update_fill_contention  Three range adds beside each add, their group reads    38
+update_fill_contention  Three range adds beside each add, their group reads    35
                         answered around the read of e
 update_bound_fill       Lookup beats of one bank on all four ports ahead of    53
                         the response of e of one add or of all four, and the
                         other adds' reads of e answered 1 to 24 cycles later
-update_bound_reads      Lookups on both lookup queues of the port of e, and    29 to 31
+update_bound_reads      Lookups on both lookup queues of the port of e, and    30 to 31
                         three contexts' group reads waiting there
 ======================  =====================================================  ========
 
@@ -1067,5 +1067,36 @@ The following were not run or not checked on this RTL:
 * No directed test holds ARREADY low while four commands start, or one
   port's AWREADY low for long, the cases of review rows 25 and 26. Their
   bounds are checked by assertions under the usual ready backpressure.
-* A lookup with two or more update beats ahead of it on its port is listed
-  in dv/lpm/known_issues.txt.
+* A lookup with two or more update beats ahead of it on its port missed
+  the lookup latency target on this RTL (section 12.4).
+
+12.4 Release 1.2
+----------------
+
+Release 1.2 is the RTL that the BUILD register reports as version 0x0102.
+It adds to release 1.1 a FIFO of update beats beside the lookup response
+register at each read port (section 2.2), so update beats no longer delay a
+lookup, and a control port that takes the AW and W of a write in one cycle
+(section 6), so a reset of the block between them no longer shifts later
+writes. The changed read path was reviewed as recorded in the Aksu-LPM
+Design Review, section 6. The following were run on this RTL, each to a
+pass unless stated:
+
+* make ci as a whole, through the continuous-integration entry on a clean
+  clone, with the new tests lookup_behind_updates (L + 12 with one to eight
+  update beats ahead), axil_reset_split and lookup_behind_lookups in both
+  builds. lookup_behind_lookups fails, as listed in dv/lpm/known_issues.txt.
+* make synth, and the layout, the equivalence check of each routed netlist,
+  static_group and reset from X on each synthesized netlist (the targets of
+  make pnr), and make equiv-synth, for both tops at full size.
+* The proofs of the read port (read-ID lifetime at 4 and 8 IDs, with the
+  lookup beat free to pass update beats) in make formal.
+
+The following were not run or not checked on this RTL:
+
+* make exhaustion-full and make model. The models do not describe the read
+  port.
+* Gate-level simulation of the routed netlists, as for release 1.0.
+* A lookup whose beat contends with other lookup beats for its
+  completion-buffer bank can miss the lookup latency target (design review
+  rows 29 to 31), and no design change for it is made.
