@@ -9,9 +9,9 @@ The table below lists the blocks.
 
 | Block    | Function                                                                      | Status         |
 |----------|-------------------------------------------------------------------------------|----------------|
-| Aksu-LPM | IPv4 longest-prefix match at one lookup per clock, with hitless route updates | Release 1.1    |
-| Aksu-ACL | Multi-field ACL classifier with hitless rule update                           | Release 1.0    |
-| Aksu-ECMP | Weighted ECMP resolver with consistent hashing and hitless member changes    | Release 1.0    |
+| Aksu-LPM | IPv4 longest-prefix match at one lookup per clock, with hitless route updates | Release 1.2    |
+| Aksu-ACL | Multi-field ACL classifier with hitless rule update                           | Release 1.1    |
+| Aksu-ECMP | Weighted ECMP resolver with consistent hashing and hitless member changes    | Release 1.1    |
 
 ## Repository layout
 
@@ -131,17 +131,21 @@ Software sees the block through the register header
 
 ### Release
 
-Aksu-LPM is at release 1.1; the BUILD register reads version 0x0101. It
-gives the reads of e their own queue, AXI IDs and response FIFO at each read
-port and orders the fill writes by when each command's read of e was
-answered, so the worked update latency bound is within the target in every
-case, and its modify stage takes update beats in the order their lanes
-showed them, so a lookup behind a waiting update beat stays within the
-lookup latency target. Both tops were synthesized, placed and routed whole
-at full size by the targets of `make pnr` on the released RTL, and their
-figures are in the measured results below. What was
-run for the release and what was not is listed in doc/lpm/design.rst,
-section 12.3.
+Aksu-LPM is at release 1.2; the BUILD register reads version 0x0102. Each
+read port passes update beats into a FIFO of their own and lookup beats into
+a response register of their own, so update beats never delay a lookup, and
+the control port takes the AW and W of a write in one cycle, so a reset of
+the block between them can no longer shift later writes. The reads of e have
+their own queue, AXI IDs and response FIFO at each read port, and fill
+writes are ordered by when each command's read of e was answered, so the
+worked update latency bound is within the target under the conditions of the
+interface specification, section 10. A lookup that contends with other
+lookups for a completion-buffer bank can miss the lookup latency target
+(lookup_behind_lookups, below and in the known issues). Both tops were
+synthesized, placed and routed whole at full size by the targets of
+`make pnr` on the released RTL, and their figures are in the measured
+results below. What was run for the release and what was not is listed in
+doc/lpm/design.rst, section 12.4.
 
 ### Features
 
@@ -169,27 +173,30 @@ make target that measured each.
 |---|---|---|---|
 | Keys accepted per cycle, 100,000 keys, latency 40 to 250, 30% in groups, aks_lpm_single | 0.98 | 1.0000 | `make test` (throughput) |
 | The same, aks_lpm_vrf, both streams | 0.98 | 1.0000 | `make test` (throughput) |
-| The same, aks_lpm_vrf, one stream alone | 0.98 | 0.9985 to 0.9988 | `make test` (throughput_one) |
-| The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9988 | `make test` (update_throughput, update_throughput_one) |
+| The same, aks_lpm_vrf, one stream alone | 0.98 | 0.9987 to 0.9990 | `make test` (throughput_one) |
+| The same with a /25 to /32 update every 400 cycles, single / vrf / vrf one stream | 0.98 | 1.0000 / 1.0000 / 0.9983 | `make test` (update_throughput, update_throughput_one) |
 | Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 12 | `make test` (latency) |
-| The same, behind an update beat of its port while three update lanes hold responses of e | 16 | 15 | `make test` (lookup_latency_urgent) |
+| The same, behind an update beat of its port while three update lanes hold responses of e | 16 | 12 | `make test` (lookup_latency_urgent) |
+| The same, behind one to eight update beats of its port, single / vrf | 16 | 12 / 12 | `make test` (lookup_behind_updates) |
+| The same, behind k = 0 to 3 lookup beats of its port, with k + 1 beats for the same completion-buffer bank from later keys on each other port, worst, single / vrf | 16 | 24 / 37, missed | `make test` (lookup_behind_lookups) |
+| The same with earlier keys of its stream on the other ports, whose results are released ahead of it, worst, single / vrf | 16 | 69 / 130, missed | `make test` (lookup_behind_lookups) |
 | Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 29 to 30 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
 | The same, two and four group-creating adds pushed back to back, single / vrf | 64 | 29 / 29 | `make test` (update_fill_overlap) |
 | The same, four group-creating adds whose fills start in one cycle, single / vrf | 64 | 53 / 53 | `make test` (update_fill_aligned) |
-| The same, beside range updates of the other three contexts whose every read changes its beat, single / vrf | 64 | 38 / 38 | `make test` (update_fill_contention) |
+| The same, beside range updates of the other three contexts whose every read changes its beat, single / vrf | 64 | 35 / 35 | `make test` (update_fill_contention) |
 | The same, responses of e held behind lookup beats of one completion-buffer bank while three other adds fill, single / vrf | 64 | 53 / 53 | `make test` (update_bound_fill) |
-| The same, read of e on a port whose lookup queues are busy while the other contexts' reads wait there, single / vrf | 64 | 29 to 31 / 30 | `make test` (update_bound_reads) |
-| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +454.8 / +166.2 ps | `make synth` |
-| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1346.7 / +1940.3 ps | `make pnr` |
-| The same, vrf | 0 ps | +1401.2 / +1988.9 ps | `make pnr` |
-| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +59.3 / +15.3 ps | `make pnr` |
-| The same, vrf | 0 ps | +62.7 / +17.1 ps | `make pnr` |
+| The same, read of e on a port whose lookup queues are busy while the other contexts' reads wait there, single / vrf | 64 | 30 / 30 to 31 | `make test` (update_bound_reads) |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +412.8 / +396.8 ps | `make synth` |
+| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1305.4 / +1938.8 ps | `make pnr` |
+| The same, vrf | 0 ps | +1175.5 / +1828.3 ps | `make pnr` |
+| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +59.6 / +17.8 ps | `make pnr` |
+| The same, vrf | 0 ps | +60.7 / +18.0 ps | `make pnr` |
 | Unrouted nets and router DRC violations, single / vrf | 0 | 0 and 0 / 0 and 0 | `make pnr` |
-| Standard cells after routing, single / vrf | | 247,966 / 260,752 | `make pnr` |
-| Standard-cell area, single / vrf | | 34,851 / 36,370 µm² | `make pnr` |
+| Standard cells after routing, single / vrf | | 286,294 / 297,066 | `make pnr` |
+| Standard-cell area, single / vrf | | 39,370 / 40,945 µm² | `make pnr` |
 | Macros, each top | | 14 (6,445 µm²) | `make pnr` |
-| Core utilization, single / vrf | | 48.7% / 49.0% | `make pnr` |
-| Routed wire length, single / vrf | | 1.39 m / 1.40 m | `make pnr` |
+| Core utilization, single / vrf | | 49.1% / 49.3% | `make pnr` |
+| Routed wire length, single / vrf | | 1.53 m / 1.56 m | `make pnr` |
 | Routed netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make pnr` |
 | Synthesized netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make equiv-synth` |
 | static_group and reset from X on the synthesized netlist, single / vrf | pass | pass / pass | `make pnr` |
@@ -200,6 +207,15 @@ The design's worked bound on the update latency is 63 cycles beyond the
 memory latencies in its worst case, three other adds filling ahead of an
 add whose response of e and theirs showed RVALID together (doc/lpm/design.rst,
 section 4.5).
+
+The lookup latency target is missed where lookup beats contend for one
+completion-buffer bank. Each bank takes one beat per cycle, round robin over
+the four ports, and a port whose beat loses holds the lookups behind it, so
+each contended lookup beat ahead of a lookup on its port adds up to three
+cycles. Where the contending beats belong to earlier keys of the lookup's
+stream, their results are also released ahead of it, one per cycle. The
+interface specification counts such a lookup as unblocked, so these are
+listed as a missed target (doc/lpm/design_review.rst, rows 29 to 31).
 
 ### Known issues
 
@@ -255,7 +271,8 @@ are described in [doc/acl/design.rst](doc/acl/design.rst), and the design
 review's findings with their covering tests are in
 [doc/acl/design_review.rst](doc/acl/design_review.rst). Software sees the
 block through [sw/aks_acl_regs.h](sw/aks_acl_regs.h). The BUILD register reads
-version 0x0100, release 1.0.
+version 0x0101, release 1.1, whose control port takes the AW and W of a
+write in one cycle.
 
 ### Features
 
@@ -287,29 +304,30 @@ the make target that measured each.
 | Keys accepted per cycle, 100,000 keys, no commands, ENTRY_COUNT 64 / 512 / 1,024 | 1.0 | 1.0000 / 1.0000 / 1.0000 | `make test` (throughput) |
 | The same at 512 with a WRITE_ENTRY every 400 cycles and a READ_COUNTERS every 1,000 | 0.99 | 0.9965 | `make test` (throughput_commands) |
 | Key handshake to result valid, ENTRY_COUNT 64 / 512 / 1,024, cycles | 16 | 7 / 8 / 9 | `make test` (latency) |
-| COMMAND write to its status, bursts of four at UPDATE_WAIT 1 to 32, worst, cycles | 64 | 47 | `make test` (command_latency) |
-| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate | 0 ps | +196 ps | `make synth` |
-| Standard cells, registers, area after synthesis | | 386,098 cells, 168,167 registers, 73,461 µm² | `make synth` |
-| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner | 0 ps | +821.6 / +1816.0 ps | `make pnr` |
-| Worst hold slack after routing, slow (WC) / fast (BC) corner | 0 ps | +54.8 / +19.5 ps | `make pnr` |
+| COMMAND write to its status, bursts of four at UPDATE_WAIT 1 to 32, worst, cycles | 64 | 46 | `make test` (command_latency) |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate | 0 ps | +50.2 ps | `make synth` |
+| Standard cells, registers, area after synthesis | | 386,252 cells, 168,165 registers, 73,467 µm² | `make synth` |
+| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner | 0 ps | +845.0 / +1755.8 ps | `make pnr` |
+| Worst hold slack after routing, slow (WC) / fast (BC) corner | 0 ps | +44.9 / +21.7 ps | `make pnr` |
 | Unrouted nets and router DRC violations | 0 | 0 and 0 | `make pnr` |
-| Standard cells and their area after routing | | 439,871 cells, 75,461 µm² | `make pnr` |
+| Standard cells and their area after routing | | 438,672 cells, 75,385 µm² | `make pnr` |
 | Macros | | 2 fakeram7_256x32, 8 fakeregfile_128x64 (2,949 µm²) | `make pnr` |
-| Core utilization, routed wire length | | 48.0%, 2.65 m | `make pnr` |
+| Core utilization, routed wire length | | 48.0%, 2.54 m | `make pnr` |
 | Routed netlist equal to the RTL, clock gates included | proof | equivalent | `make pnr` |
+| Synthesized netlist equal to the RTL, clock gates included | proof | equivalent | `make equiv-synth` |
 | all_match and reset from X on the synthesized netlist | pass | pass / pass | `make pnr` |
 | Line / branch coverage of the RTL | 90% | 97.4% / 95.0% | `make coverage` |
 | Test-plan cover points hit | 22 of 22 | 22 of 22 | `make coverage` |
 | Proofs of the counters, the resolver, bubble order, flow and status order | pass | 6 proofs passed, all covers reached | `make formal` |
-| Mutants killed, of 30 | 28, at most two waived | 30 killed | `make mutants` |
+| Mutants killed, of 30 | 28, at most two waived | 29 killed, 1 waived (A31, proved equivalent at 8 entries) | `make mutants` |
 
 The command latency is measured to the CMD_LEVEL read that first shows the
 status, so it can exceed the true figure by the length of one read. The
 block is laid out whole at 512 entries, the shipped size, because it routes
 clean there: the requirements allow reduced sizes past 40,000 cells, and none
 was needed. The synthesis netlist timed with an ideal clock and without
-buffer trees shows -44.6 ps on tree stage T1, which the buffering and sizing
-of layout remove: no path of the routed block has less than +821.6 ps of
+buffer trees shows -51.0 ps on tree stage T1, which the buffering and sizing
+of layout remove: no path of the routed block has less than +845.0 ps of
 setup slack at the slow corner.
 
 ### Known issues
@@ -369,7 +387,8 @@ the pipeline and its budgets are described in
 with their covering tests are in
 [doc/ecmp/design_review.rst](doc/ecmp/design_review.rst). Software sees the
 block through [sw/aks_ecmp_regs.h](sw/aks_ecmp_regs.h). The BUILD register
-reads version 0x0100, release 1.0.
+reads version 0x0101, release 1.1, whose control port takes the AW and W of
+a write in one cycle.
 
 ### Features
 
@@ -405,17 +424,17 @@ they are from the simulator and from Verilator.
 | Requests accepted per cycle, 100,000 requests, result stream always ready, no commands | 1.0 | 1.0000 | `make test` (throughput) |
 | The same with a WRITE_BUCKET and a WRITE_BUCKET_IF_IDLE every 400 cycles each, a READ_ACTIVITY every 1,000 and a WRITE_GROUP every 2,000 | 0.99 | 0.9935 | `make test` (throughput_commands) |
 | Request handshake to result valid, result stream ready, cycles | 16 | 8 | `make test` (latency) |
-| COMMAND write to its status, bursts of four at UPDATE_WAIT 1 to 32, worst, cycles | 64 | 44 | `make test` (command_latency) |
+| COMMAND write to its status, bursts of four at UPDATE_WAIT 1 to 32, worst, cycles | 64 | 43 | `make test` (command_latency) |
 | Weight accuracy, 1,000 buckets with weights 1, 2, 3, 4, 100,000 flows, worst member's distance from its weight share | 1 point | 0.107 / 0.232 points | `make test` (weight_accuracy) |
 | Seed independence, groups of 2 and 4 members, 20,000 flows, seeds 0x1234ABCD and 0x9E3779B9, worst distance from an even split | 5 points | 2.071 / 2.097 points | `make test` (seed_independence) |
-| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate | 0 ps | +1028.4 ps | `make synth` |
-| Standard cells, registers, area after synthesis | | 21,988 cells, 6,255 registers, 18,621 µm² | `make synth` |
-| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner | 0 ps | +1364.5 / +2010.1 ps | `make pnr` |
-| Worst hold slack after routing, slow (WC) / fast (BC) corner | 0 ps | +60.6 / +19.1 ps | `make pnr` |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate | 0 ps | +1055.5 ps | `make synth` |
+| Standard cells, registers, area after synthesis | | 21,956 cells, 6,253 registers, 18,619 µm² | `make synth` |
+| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner | 0 ps | +1351.7 / +2026.8 ps | `make pnr` |
+| Worst hold slack after routing, slow (WC) / fast (BC) corner | 0 ps | +65.4 / +19.7 ps | `make pnr` |
 | Unrouted nets and router DRC violations | 0 | 0 and 0 | `make pnr` |
-| Standard cells and their area after routing | | 25,163 cells, 3,848 µm² | `make pnr` |
+| Standard cells and their area after routing | | 25,738 cells, 3,884 µm² | `make pnr` |
 | Macros | | 4 fakeram7_2048x39, 4 fakeram7_256x32, 1 fakeregfile_128x64 (15,233 µm²) | `make pnr` |
-| Core utilization, routed wire length | | 45.8%, 0.13 m | `make pnr` |
+| Core utilization, routed wire length | | 45.9%, 0.13 m | `make pnr` |
 | Routed netlist equal to the RTL | proof | equivalent | `make pnr` |
 | smoke and reset from X on the synthesized netlist | pass | pass / pass | `make pnr` |
 | Line / branch coverage of the RTL | 90% | 100% / 100% | `make coverage` |
@@ -425,7 +444,7 @@ they are from the simulator and from Verilator.
 
 The command latency is measured to the CMD_LEVEL read that first shows the
 status, so it can exceed the true figure by the length of one read. The
-block is laid out whole at the shipped size, 25,163 cells after routing.
+block is laid out whole at the shipped size, 25,738 cells after routing.
 The sign-off figures are from `make layout-ecmp equiv-routed-ecmp
 equiv-synth-ecmp gate-test-ecmp gate-reset-ecmp`, the ECMP's part of
 `make pnr` and `make equiv-synth`, run on the released RTL.
