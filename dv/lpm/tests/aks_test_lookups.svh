@@ -149,7 +149,8 @@
           lookups_case.result_edge  = cycle;
           lookups_case.result_ready = res_tready[lookups_stream];
           lookups_case.result       = res_tdata[lookups_stream];
-        end else if (lookups_case.rvalid_seen && res_tvalid[lookups_stream] && res_tready[lookups_stream]) begin
+        end else if (lookups_case.rvalid_seen && cycle > lookups_case.rvalid_edge && res_tvalid[lookups_stream] &&
+                     res_tready[lookups_stream]) begin
           lookups_case.results_between++;
         end
         if (STREAMS > 1 && res_tvalid[lookups_other] && res_tready[lookups_other]) lookups_case.other_results++;
@@ -234,6 +235,21 @@
     lookups_wait_quiet(where);
   endtask
 
+  function automatic void lookups_watch_start(int unsigned port, int unsigned stream);
+    lookups_port   = port;
+    lookups_stream = stream;
+    lookups_other  = STREAMS > 1 ? 1 - stream : stream;
+    lookups_case   = '{default: 0};
+    foreach (lookups_case.first_edge[index]) lookups_case.first_edge[index] = LOOKUPS_NO_EDGE;
+    lookups_case.blocker_taken_edge = LOOKUPS_NO_EDGE;
+    lookups_key = 'x;
+    lookups_beat = LOOKUPS_NO_BEAT;
+    lookups_blocker_beat = LOOKUPS_NO_BEAT;
+    lookups_window.delete();
+    foreach (lookups_read_beat[read_port, id]) lookups_read_beat[read_port][id] = LOOKUPS_NO_BEAT;
+    lookups_watch_on = 1;
+  endfunction
+
   task automatic lookups_release_all();
     mem_read_release_armed = 0;
     mem_read_hold.delete();
@@ -259,14 +275,16 @@
   // stream keeps a backlog of results ready to release, and sends keys at the
   // measured key's intake whose reads are answered after the case.
   //
-  // The measured lookup is unblocked: its read finds the queues of its port
-  // empty, because every earlier read has issued and waits in the memory, and
-  // the sink is always ready, so no result is ever left waiting on the stream.
-  // The earlier lookups that it follows in key order have no result waiting
-  // on the stream, and their responses reach the block no later than its own,
-  // which the target's conditions say don't block it.
+  // The measured read finds the queues of its port empty, because every
+  // earlier read has issued and waits in the memory, and the sink is always
+  // ready. The held keys ahead of it on its own port, and in the earlier
+  // cases those on the other ports, precede it in key order. Their results
+  // are still to come when its read is answered, so the lookup is blocked.
+  // Only the later case with k = 0 is unblocked and held to L + 16, and the
+  // blocked ones report their latency, for which the specification gives no
+  // bound.
   task automatic lookups_run_case(input contender_age_e age, input int unsigned ahead, input int unsigned port,
-                                  input int unsigned stream, output int excess, output bit built);
+                                  input int unsigned stream, output int excess, output bit blocked, output bit built);
     logic            [31:0] dest;
     logic            [31:0] measured_dest;
     logic            [31:0] trigger_dest;
@@ -285,21 +303,10 @@
     title =
         $sformatf("%s k=%0d port=%0d stream=%0d", age == CONTENDERS_LATER ? "later" : "earlier", ahead, port, stream);
     excess = 0;
+    blocked = 0;
     built = 0;
 
-    // Watch
-    lookups_port = port;
-    lookups_stream = stream;
-    lookups_other = STREAMS > 1 ? 1 - stream : stream;
-    lookups_case = '{default: 0};
-    foreach (lookups_case.first_edge[index]) lookups_case.first_edge[index] = LOOKUPS_NO_EDGE;
-    lookups_case.blocker_taken_edge = LOOKUPS_NO_EDGE;
-    lookups_key = 'x;
-    lookups_beat = LOOKUPS_NO_BEAT;
-    lookups_blocker_beat = LOOKUPS_NO_BEAT;
-    lookups_window.delete();
-    foreach (lookups_read_beat[read_port, id]) lookups_read_beat[read_port][id] = LOOKUPS_NO_BEAT;
-    lookups_watch_on = 1;
+    lookups_watch_start(port, stream);
     bank = lookups_sent[stream] % 4;
 
     // Backlog of the other stream behind one held read, kept off the bank
@@ -418,11 +425,13 @@
       aligned &= lookups_case.blocker_taken_edge < lookups_case.first_edge[0];
       aligned &= lookups_case.other_keys_near > 0 && lookups_case.other_results > 0;
     end
+    blocked = lookups_case.results_between > 0;
     if (lookups_case.ar_port != port || lookups_case.requests_ahead != 0 || lookups_case.beats_ahead != ahead ||
         lookups_case.others_ahead != 0 || !aligned || lookups_case.refused_results != 0 ||
-        !lookups_case.result_ready || lookups_case.result[47:32] != key[47:32]) begin
+        !lookups_case.result_ready || lookups_case.result[47:32] != key[47:32] ||
+        blocked != (age == CONTENDERS_EARLIER || ahead > 0)) begin
       tb_error($sformatf(
-               "%s: case not built: AR on port %0d, %0d ARs ahead on the port, %0d bank beats and %0d other beats ahead, bank beats taken on ports 0 to 3 %s, first shown %s cycles after the AR, %0d refused results, sink ready %0d, other stream %0d keys and %0d results, its held read taken at %0d",
+               "%s: case not built: AR on port %0d, %0d ARs ahead on the port, %0d bank beats and %0d other beats ahead, bank beats taken on ports 0 to 3 %s, first shown %s cycles after the AR, %0d refused results, sink ready %0d, %0d older results released after its answer, other stream %0d keys and %0d results, its held read taken at %0d",
                title,
                lookups_case.ar_port,
                lookups_case.requests_ahead,
@@ -432,6 +441,7 @@
                first_text,
                lookups_case.refused_results,
                lookups_case.result_ready,
+               lookups_case.results_between,
                lookups_case.other_keys_near,
                lookups_case.other_results,
                lookups_case.blocker_taken_edge
@@ -440,17 +450,18 @@
     end
     built = 1;
 
-    // Latency against L + 16; stalls of the port's R before the lookup's
-    // first RVALID are the block's, so they leave L
+    // Latency, against L + 16 when unblocked; stalls of the port's R before
+    // the lookup's first RVALID are the block's, so they leave L
     lookup_memory = int'(lookups_case.rvalid_edge - lookups_case.ar_edge) - lookups_case.stalls;
     latency = int'(lookups_case.result_edge - lookups_case.key_edge);
     excess = int'(latency) - int'(lookup_memory);
     $display(
-        "lookup_behind_lookups others=%s k=%0d port=%0d stream=%0d bank=%0d L=%0d latency=%0d margin=%0d (AR to RVALID %0d, R stalls %0d, bank beats taken on ports 0 to 3 %s, results of the stream between its RVALID and its result %0d, other stream keys at the intake %0d)",
-        age == CONTENDERS_LATER ? "later" : "earlier", ahead, port, stream, bank, lookup_memory, latency, 16 - excess,
+        "lookup_behind_lookups others=%s k=%0d port=%0d stream=%0d bank=%0d %s L=%0d latency=%0d %s=%0d (AR to RVALID %0d, R stalls %0d, bank beats taken on ports 0 to 3 %s, results of the stream after its RVALID and before its result %0d, other stream keys at the intake %0d)",
+        age == CONTENDERS_LATER ? "later" : "earlier", ahead, port, stream, bank, blocked ? "blocked" : "unblocked",
+        lookup_memory, latency, blocked ? "beyond_memory" : "margin", blocked ? excess : 16 - excess,
         lookups_case.rvalid_edge - lookups_case.ar_edge, lookups_case.stalls, counts_text,
         lookups_case.results_between, lookups_case.other_keys_near);
-    if (excess > 16) begin
+    if (!blocked && excess > 16) begin
       tb_error($sformatf(
                "%s: lookup of %s took %0d cycles, L + %0d, past L + 16 with L = %0d",
                title,
@@ -473,10 +484,12 @@
     int unsigned           index;
     int unsigned           cases;
     int                    excess;
-    int                    worst      [2];
-    int unsigned           worst_ahead[2];
-    int unsigned           worst_port [2];
-    int                    overall;
+    int                    worst      [3];
+    int unsigned           worst_ahead[3];
+    int unsigned           worst_port [3];
+    int unsigned           group_cases[3];
+    int unsigned           group;
+    bit                    blocked;
     bit                    built;
     contender_age_e        age;
     set_defaults();
@@ -511,29 +524,36 @@
     end
     set_enable(1);
 
+    // Worst of the unblocked cases, and of the blocked ones with later and
+    // with earlier keys on the other ports
     index = 0;
     cases = 0;
-    foreach (worst[variant]) worst[variant] = -1_000;
+    foreach (worst[kind]) begin
+      worst[kind] = -1_000;
+      group_cases[kind] = 0;
+    end
     for (int variant = 0; variant < 2; variant++) begin
       age = variant == 0 ? CONTENDERS_LATER : CONTENDERS_EARLIER;
       for (int unsigned ahead = 0; ahead <= LOOKUPS_MAX_AHEAD; ahead++) begin
         for (int unsigned measured_port = 0; measured_port < PORT_COUNT; measured_port++) begin
-          lookups_run_case(age, ahead, measured_port, index % STREAMS, excess, built);
+          lookups_run_case(age, ahead, measured_port, index % STREAMS, excess, blocked, built);
           index++;
-          if (built) cases++;
-          if (built && excess > worst[variant]) begin
-            worst[variant] = excess;
-            worst_ahead[variant] = ahead;
-            worst_port[variant] = measured_port;
+          if (!built) continue;
+          cases++;
+          group = !blocked ? 0 : age == CONTENDERS_LATER ? 1 : 2;
+          group_cases[group]++;
+          if (excess > worst[group]) begin
+            worst[group] = excess;
+            worst_ahead[group] = ahead;
+            worst_port[group] = measured_port;
           end
         end
       end
     end
-    overall = worst[0] > worst[1] ? 0 : 1;
     $display(
-        "FIGURE lookup_behind_lookups cases=%0d worst_beyond_memory=%0d (others %s, k=%0d, port %0d) later_worst=%0d at k=%0d port=%0d earlier_worst=%0d at k=%0d port=%0d limit=16",
-        cases, worst[overall], overall == 0 ? "later" : "earlier", worst_ahead[overall], worst_port[overall], worst[0],
-        worst_ahead[0], worst_port[0], worst[1], worst_ahead[1], worst_port[1]);
+        "FIGURE lookup_behind_lookups cases=%0d unblocked=%0d worst_beyond_memory=%0d at port=%0d limit=16 blocked_later=%0d worst_beyond_memory=%0d at k=%0d port=%0d blocked_earlier=%0d worst_beyond_memory=%0d at k=%0d port=%0d (blocked: older results of the stream released after its read is answered, no bound)",
+        cases, group_cases[0], worst[0], worst_port[0], group_cases[1], worst[1], worst_ahead[1], worst_port[1],
+        group_cases[2], worst[2], worst_ahead[2], worst_port[2]);
     if (cases != index) tb_error($sformatf("only %0d of %0d cases were built", cases, index));
     end_checks();
   endtask
