@@ -46,6 +46,7 @@ LPM_UPDATE_TESTS := \
   single:lookup_latency_urgent:156:sim \
   single:lookup_behind_updates:158:sim \
   single:lookup_behind_lookups:160:sim \
+  single:lookup_bank_burst:161:sim \
   single:update_group_queue_full:148:sim \
   single:update_random:119:sim \
   single:update_model_u1:120:sim \
@@ -83,6 +84,7 @@ LPM_UPDATE_TESTS := \
   vrf:lookup_latency_urgent:256:sim \
   vrf:lookup_behind_updates:258:sim \
   vrf:lookup_behind_lookups:260:sim \
+  vrf:lookup_bank_burst:261:sim \
   vrf:update_group_queue_full:248:sim \
   vrf:update_random:219:sim \
   vrf:update_model_u1:220:sim \
@@ -125,7 +127,8 @@ LPM_UPDATE_TESTS := \
   vrf:update_bound_reads:255:verilator \
   single:lookup_latency_urgent:157:verilator \
   vrf:lookup_latency_urgent:257:verilator \
-  single:lookup_behind_updates:159:verilator
+  single:lookup_behind_updates:159:verilator \
+  single:lookup_bank_burst:162:verilator
 
 LPM_TESTS := \
   single:static_direct:1:sim \

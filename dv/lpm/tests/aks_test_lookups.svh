@@ -30,6 +30,8 @@
     bit              result_seen;
     bit              result_ready;
     longint unsigned key_edge;
+    longint unsigned last_key_edge;
+    int unsigned     keys_taken;
     longint unsigned ar_edge;
     longint unsigned rvalid_edge;
     longint unsigned result_edge;
@@ -38,6 +40,7 @@
     int unsigned     stalls;
     int unsigned     beats_ahead;
     int unsigned     others_ahead;
+    int unsigned     others_taken;
     int unsigned     requests_ahead;
     int unsigned     refused_results;
     int unsigned     results_between;
@@ -57,6 +60,8 @@
   longint unsigned        lookups_beat;
   longint unsigned        lookups_blocker_beat;
   bit                     lookups_window        [longint unsigned];
+  longint unsigned        lookups_shown         [longint unsigned];
+  longint unsigned        lookups_taken         [longint unsigned];
   longint unsigned        lookups_read_beat     [  PORT_COUNT]     [256];
   longint unsigned        lookups_last_activity;
   lookups_case_t          lookups_case;
@@ -83,21 +88,30 @@
     end
 
     if (lookups_watch_on && rst_n) begin
-      // Key handshakes of the measured lookup and of the other stream
-      if (!lookups_case.key_seen && key_tvalid[lookups_stream] && key_tready[lookups_stream] &&
-          key_tdata[lookups_stream] == lookups_key) begin
-        lookups_case.key_seen = 1;
-        lookups_case.key_edge = cycle;
+      // Key handshakes of the measured lookup and the keys behind it, and of
+      // the other stream
+      if (key_tvalid[lookups_stream] && key_tready[lookups_stream]) begin
+        if (!lookups_case.key_seen && key_tdata[lookups_stream] == lookups_key) begin
+          lookups_case.key_seen = 1;
+          lookups_case.key_edge = cycle;
+        end
+        if (lookups_case.key_seen) begin
+          lookups_case.keys_taken++;
+          lookups_case.last_key_edge = cycle;
+        end
       end
       if (STREAMS > 1 && key_tvalid[lookups_other] && key_tready[lookups_other] && lookups_case.key_seen &&
           !lookups_case.ar_seen) begin
         lookups_case.other_keys_near++;
       end
 
-      // First RVALID of a window beat on each port
+      // First RVALID of every window beat, and of the first on each port
       for (int port = 0; port < PORT_COUNT; port++) begin
-        if (!rvalid[port] || lookups_case.first_edge[port] != LOOKUPS_NO_EDGE) continue;
-        if (lookups_window.exists(lookups_read_beat[port][rid[port]])) lookups_case.first_edge[port] = cycle;
+        if (!rvalid[port]) continue;
+        beat = lookups_read_beat[port][rid[port]];
+        if (!lookups_window.exists(beat) || lookups_shown.exists(beat)) continue;
+        lookups_shown[beat] = cycle;
+        if (lookups_case.first_edge[port] == LOOKUPS_NO_EDGE) lookups_case.first_edge[port] = cycle;
       end
 
       // R beats taken, before the ARs of the edge, which may reuse their IDs
@@ -105,7 +119,12 @@
         if (!(rvalid[port] && rready[port])) continue;
         beat = lookups_read_beat[port][rid[port]];
         lookups_read_beat[port][rid[port]] = LOOKUPS_NO_BEAT;
-        if (lookups_window.exists(beat)) lookups_case.window_taken[port]++;
+        if (lookups_window.exists(beat)) begin
+          lookups_case.window_taken[port]++;
+          lookups_taken[beat] = cycle;
+        end else if (lookups_case.ar_seen && !lookups_case.result_seen) begin
+          lookups_case.others_taken++;
+        end
         if (beat == lookups_blocker_beat && lookups_case.blocker_taken_edge == LOOKUPS_NO_EDGE) begin
           lookups_case.blocker_taken_edge = cycle;
         end
@@ -246,6 +265,8 @@
     lookups_beat = LOOKUPS_NO_BEAT;
     lookups_blocker_beat = LOOKUPS_NO_BEAT;
     lookups_window.delete();
+    lookups_shown.delete();
+    lookups_taken.delete();
     foreach (lookups_read_beat[read_port, id]) lookups_read_beat[read_port][id] = LOOKUPS_NO_BEAT;
     lookups_watch_on = 1;
   endfunction
@@ -559,3 +580,257 @@
   endtask
 
   `AKS_TB_TEST(lookup_behind_lookups, test_lookup_behind_lookups())
+
+  // --------------------------------------------------------------------------
+  // Bank burst
+  // --------------------------------------------------------------------------
+  localparam int unsigned BURST_KEYS = 73;
+  localparam int unsigned BURST_OWN_BEATS = 3;
+  localparam int unsigned BURST_LATENCY = 97;
+  localparam int unsigned BURST_OTHERS_FIRST = 93;
+  localparam int unsigned BURST_LATE_ANSWER = 300;
+  localparam int unsigned BURST_AR_LIMIT = 64;
+
+  function automatic string burst_edge_text(ref longint unsigned edges[longint unsigned], input longint unsigned beat);
+    if (!edges.exists(beat)) return "-";
+    return $sformatf("%0d", longint'(edges[beat]) - longint'(lookups_case.ar_edge));
+  endfunction
+
+  // Key K is followed by one key per cycle, K + 1 to K + 72, each for its own
+  // first-level beat. Every fourth key is in K's completion-buffer bank,
+  // because the slot of a stream's n-th key since reset is n. The first k of
+  // K + 4, K + 8 and K + 12 are on K's port and answered in the k cycles
+  // before K. K + 16 to K + 72 are on the other three ports in turn, one on
+  // each of them in each of the five cycles that end with K's answer. Every
+  // other key is answered long after K's result. The answer times are set
+  // once K's AR is seen, so L is 97 wherever the block issues the read.
+  task automatic burst_run_case(input int unsigned ahead, input int unsigned port, output int excess, output bit built);
+    logic            [31:0] dests           [BURST_KEYS];
+    longint unsigned        beats           [BURST_KEYS];
+    longint unsigned        shown_at        [longint unsigned];
+    logic            [63:0] key;
+    int unsigned            key_port;
+    int unsigned            bank;
+    int unsigned            lookup_memory;
+    int unsigned            latency;
+    int unsigned            waited;
+    longint unsigned        wanted;
+    int unsigned            misplaced;
+    int unsigned            unused;
+    bit                     taken_at_answer;
+    string                  title;
+    string                  misplaced_text;
+    title  = $sformatf("burst k=%0d port=%0d", ahead, port);
+    excess = 0;
+    built  = 0;
+    if (scoreboard.outstanding() != 0 || key_queue[0].size() != 0) begin
+      tb_error($sformatf("%s: %0d lookups in flight before the burst", title, scoreboard.outstanding()));
+      return;
+    end
+    lookups_watch_start(port, 0);
+    bank = lookups_sent[0] % 4;
+
+    // Beats, ports and answer times
+    for (int unsigned index = 0; index < BURST_KEYS; index++) begin
+      if (index % 4 != 0) key_port = index / 4 % PORT_COUNT;
+      else if (index / 4 <= BURST_OWN_BEATS) key_port = port;
+      else key_port = (port + 1 + (index / 4 - BURST_OWN_BEATS - 1) % (PORT_COUNT - 1)) % PORT_COUNT;
+      dests[index] = lookups_take(key_port, 0);
+      beats[index] = lookups_beat_of(dests[index]);
+      if (index == 0) begin
+        mem_read_delay_once[beats[index]] = BURST_LATENCY;
+      end else if (index % 4 == 0 && index / 4 > BURST_OWN_BEATS) begin
+        shown_at[beats[index]] = BURST_OTHERS_FIRST + (index / 4 - BURST_OWN_BEATS - 1) / (PORT_COUNT - 1);
+      end else if (index % 4 == 0 && index / 4 <= ahead) begin
+        shown_at[beats[index]] = BURST_LATENCY - ahead - 1 + index / 4;
+      end else begin
+        mem_read_delay_once[beats[index]] = BURST_LATE_ANSWER;
+      end
+    end
+    lookups_beat = beats[0];
+    lookups_window[beats[0]] = 1;
+    foreach (shown_at[beat]) lookups_window[beat] = 1;
+
+    // The burst, answered from K's AR on
+    key = lookups_send(0, dests[0]);
+    lookups_key = key;
+    for (int unsigned index = 1; index < BURST_KEYS; index++) void'(lookups_send(0, dests[index]));
+    waited = 0;
+    while (!lookups_case.ar_seen && waited < BURST_AR_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    foreach (shown_at[beat]) mem_read_due_once[beat] = lookups_case.ar_edge + shown_at[beat] - 1;
+
+    waited = 0;
+    while (!(lookups_case.result_seen && lookups_case.taken) && waited < LOOKUPS_RESULT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    lookups_wait_idle(title);
+    lookups_watch_on = 0;
+
+    // Answer times that no read took
+    unused = 0;
+    foreach (beats[index]) begin
+      if (mem_read_due_once.exists(beats[index]) || mem_read_delay_once.exists(beats[index])) unused++;
+      mem_read_due_once.delete(beats[index]);
+      mem_read_delay_once.delete(beats[index]);
+    end
+
+    // The case as built
+    if (!lookups_case.key_seen || !lookups_case.ar_seen || !lookups_case.rvalid_seen || !lookups_case.taken ||
+        !lookups_case.result_seen) begin
+      tb_error($sformatf(
+               "%s: key %0d, AR %0d, RVALID %0d, R %0d, result %0d seen",
+               title,
+               lookups_case.key_seen,
+               lookups_case.ar_seen,
+               lookups_case.rvalid_seen,
+               lookups_case.taken,
+               lookups_case.result_seen
+               ));
+      return;
+    end
+    misplaced = 0;
+    misplaced_text = "";
+    foreach (shown_at[beat]) begin
+      wanted = lookups_case.ar_edge + shown_at[beat];
+      if (lookups_shown.exists(beat) && lookups_taken.exists(beat)) begin
+        if (lookups_shown[beat] == wanted && lookups_taken[beat] == wanted) continue;
+      end
+      misplaced++;
+      misplaced_text = {
+        misplaced_text,
+        $sformatf(
+            ", beat 0x%0h of port %0d shown %s and taken %s, not %0d",
+            beat,
+            update_port(
+                beat
+            ),
+            burst_edge_text(
+                lookups_shown, beat
+            ),
+            burst_edge_text(
+                lookups_taken, beat
+            ),
+            shown_at[beat]
+        )
+      };
+    end
+    taken_at_answer = lookups_taken.exists(beats[0]) ? lookups_taken[beats[0]] == lookups_case.rvalid_edge : 0;
+    if (lookups_case.ar_port != port || lookups_case.requests_ahead != 0 ||
+        lookups_case.rvalid_edge - lookups_case.ar_edge != BURST_LATENCY || lookups_case.stalls != 0 ||
+        !taken_at_answer || lookups_case.beats_ahead != ahead || lookups_case.others_ahead != 0 ||
+        lookups_case.others_taken != 0 || misplaced != 0 || unused != 0 || lookups_case.keys_taken != BURST_KEYS ||
+        lookups_case.last_key_edge - lookups_case.key_edge != BURST_KEYS - 1 || lookups_case.refused_results != 0 ||
+        !lookups_case.result_ready || lookups_case.result[47:32] != key[47:32]) begin
+      tb_error($sformatf(
+               "%s: case not built: AR on port %0d, %0d ARs ahead on the port, RVALID %0d cycles after the AR with %0d R stalls, taken %s, %0d bank and %0d other beats ahead on the port, %0d other beats taken before the result, %0d unused answer times, %0d keys in %0d cycles, %0d refused results, sink ready %0d, %0d bank beats off their cycle after the AR%s",
+               title,
+               lookups_case.ar_port,
+               lookups_case.requests_ahead,
+               lookups_case.rvalid_edge - lookups_case.ar_edge,
+               lookups_case.stalls,
+               burst_edge_text(
+                   lookups_taken, beats[0]
+               ),
+               lookups_case.beats_ahead,
+               lookups_case.others_ahead,
+               lookups_case.others_taken,
+               unused,
+               lookups_case.keys_taken,
+               lookups_case.last_key_edge - lookups_case.key_edge + 1,
+               lookups_case.refused_results,
+               lookups_case.result_ready,
+               misplaced,
+               misplaced_text
+               ));
+      return;
+    end
+    built = 1;
+
+    // Latency against L + 16
+    lookup_memory = int'(lookups_case.rvalid_edge - lookups_case.ar_edge) - lookups_case.stalls;
+    latency = int'(lookups_case.result_edge - lookups_case.key_edge);
+    excess = int'(latency) - int'(lookup_memory);
+    $display(
+        "lookup_bank_burst k=%0d port=%0d stream=0 bank=%0d L=%0d latency=%0d margin=%0d (AR %0d cycles after the key, result %0d cycles after RVALID)",
+        ahead, port, bank, lookup_memory, latency, 16 - excess, lookups_case.ar_edge - lookups_case.key_edge,
+        lookups_case.result_edge - lookups_case.rvalid_edge);
+    if (excess > 16) begin
+      tb_error($sformatf(
+               "%s: lookup of %s took %0d cycles, L + %0d, past L + 16 with L = %0d",
+               title,
+               address_text(
+                   dests[0]
+               ),
+               latency,
+               excess,
+               lookup_memory
+               ));
+    end
+  endtask
+
+  task automatic test_lookup_bank_burst();
+    logic        [31:0] base;
+    int unsigned        index;
+    int unsigned        cases;
+    int                 excess;
+    int                 worst_of    [BURST_OWN_BEATS+1];
+    int                 worst;
+    int unsigned        worst_ahead;
+    int unsigned        worst_port;
+    bit                 built;
+    string              worst_text;
+    update_start();
+    set_full_rate();
+    mem_latency_mode = LATENCY_FIXED;
+    mem_latency_min = 2;
+    mem_latency_max = 2;
+    lookups_vrf = update_vrf(0);
+
+    // One /12, with its first-level beats sorted by port
+    update_allow_next(code_bit(ST_OK));
+    update_add(lookups_vrf, ip(12, 0, 0, 0), 12);
+    u_host.wait_commands();
+    lookups_wait_quiet("add of 12.0.0.0/12");
+    for (int unsigned beat = 0; beat < 512; beat++) begin
+      base = ip(12, 0, 0, 0) | 32'(beat << 11);
+      lookups_pool[update_port(lookups_beat_of(base))].push_back(base);
+    end
+    foreach (lookups_pool[port]) begin
+      if (lookups_pool[port].size() < BURST_KEYS) begin
+        tb_error($sformatf("port %0d has only %0d beats of the /12", port, lookups_pool[port].size()));
+      end
+    end
+
+    // Three beats ahead on port 0 first, before any other lookup
+    index = 0;
+    cases = 0;
+    worst = -1_000;
+    for (int ahead = BURST_OWN_BEATS; ahead >= 0; ahead--) begin
+      worst_of[ahead] = -1_000;
+      for (int unsigned port = 0; port < PORT_COUNT; port++) begin
+        burst_run_case(ahead, port, excess, built);
+        index++;
+        if (!built) continue;
+        cases++;
+        if (excess > worst_of[ahead]) worst_of[ahead] = excess;
+        if (excess > worst) begin
+          worst = excess;
+          worst_ahead = ahead;
+          worst_port = port;
+        end
+      end
+    end
+    worst_text = "";
+    foreach (worst_of[ahead]) worst_text = {worst_text, ahead == 0 ? "" : "/", $sformatf("%0d", worst_of[ahead])};
+    $display(
+        "FIGURE lookup_bank_burst cases=%0d worst_beyond_memory=%0d at k=%0d port=%0d worst_at_k_0_to_3=%s limit=16",
+        cases, worst, worst_ahead, worst_port, worst_text);
+    if (cases != index) tb_error($sformatf("only %0d of %0d cases were built", cases, index));
+    update_finish();
+  endtask
+
+  `AKS_TB_TEST(lookup_bank_burst, test_lookup_bank_burst())
