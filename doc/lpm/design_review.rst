@@ -308,28 +308,28 @@ No.  Failing case                                    Severity         Fix       
      performed with the data of the write before
      it, and commands install routes built from
      shifted registers with status OK.
-29   On port 0 an earlier direct lookup B and then   Target missed    None yet. Bank conflicts could be removed by  lookup_behind_lookups, both builds,
-     lookup K, both for completion-buffer bank 0,                     a result RAM per lane with a lane record per  which fails and is listed in
-     return back to back, while ports 1 to 3 each                     slot, or reduced by granting each bank to     dv/lpm/known_issues.txt
-     return two bank-0 beats of later keys in the                     its oldest lookup with a bounded number of
-     same cycles, and bank 0 last granted lane 0.                     losses for a lane. Section 2.4 lists the
-     Round robin grants lanes 1 to 3, then B, lanes                   sources of delay.
-     1 to 3 again, then K. K is unblocked, and its
-     result is valid at L + 18. Each lookup beat
-     ahead of K on its port that loses its bank
-     adds up to three cycles (L + 15 + 3k), and
-     aks_lpm_vrf adds the other stream's turns at
-     the intake and release arbiters (L + 16 + 7k).
-30   Sixteen earlier direct lookups of K's stream    Specification    None yet. The target's conditions would need  lookup_behind_lookups (earlier keys on
-     are answered on the four ports in the four                       to count older lookups of the stream that     the other ports), both builds, listed in
-     cycles before K's own answer. None of their                      are not yet released, for example by timing   dv/lpm/known_issues.txt
-     results has been presented yet, so none is an                    K from the later of its key handshake and
-     older result waiting on the stream, and K is                     the acceptance of the result ahead of it.
-     unblocked as section 10 of the Interface
-     Specification defines it. K's result is
-     released behind sixteen others, one per cycle,
-     at about L + 27. No design that releases
-     results in key order meets L + 16 here.
+29   Lookup K, the oldest of its stream in flight,   Target missed    None yet. Bank conflicts could be removed by  lookup_bank_burst, both builds, which
+     is answered on port 0 at L = 97, just behind K                   a result RAM per lane with a lane record per  fails and is listed in
+     + 4, K + 8 and K + 12 of its completion-buffer                   slot. Section 2.4 lists the sources of        dv/lpm/known_issues.txt
+     bank, while ports 1 to 3 each answer one beat                    delay.
+     of that bank from later keys in each of the
+     five cycles ending with K's answer. Each bank
+     took one lane per cycle by round robin, and a
+     lane that lost held the lookup beats behind
+     it, so K + 4, K + 8, K + 12 and K each lost up
+     to three cycles. K is unblocked, and its
+     result is valid at L + 23 (L + 14, 17 and 20
+     with none, one and two beats ahead on its
+     port).
+30   Sixteen earlier direct lookups of K's stream    Specification    Section 10 of the Interface Specification     lookup_behind_lookups (earlier keys on
+     are answered on the four ports in the four                       now calls a lookup unblocked only if every    the other ports), both builds, which
+     cycles before K's own answer. None of their                      older result of its stream has been accepted  reports these lookups as blocked
+     results had been presented yet, so section 10                    by the cycle in which its first-level read
+     of the Interface Specification called K                          is answered. K is blocked and the target
+     unblocked. K's result is released behind                         does not apply to it.
+     sixteen others, one per cycle, at about L +
+     27. No design that releases results in key
+     order meets L + 16 here.
 31   Lookup K's first-level request is pushed into   Inconsistent     None yet. Section 10 of the Interface         Not covered
      port P's queue in the same cycle as an earlier  text             Specification does not say whether a request
      lookup's group re-read, and an update read and                   pushed in the same cycle is queued ahead of

@@ -987,25 +987,26 @@ Throughput      At least 0.98 keys accepted per cycle over    Memory latency uni
                                                               together and for one stream alone.
 Lookup latency  L + 16 cycles                                 An unblocked direct-entry lookup, from its key
                                                               handshake to the first cycle its result is
-                                                              valid. L is the latency of its first-level
-                                                              read. Unblocked means no older result waiting
-                                                              on the stream, the result sink ready and no
-                                                              request queued ahead of it. Responses of
-                                                              earlier reads, update reads included, that
-                                                              reach the block ahead of its own don't block
-                                                              it.
+                                                              valid. L is the latency of its first-level read.
+                                                              Unblocked means that every older result of its
+                                                              stream has been accepted by the cycle in which
+                                                              its first-level read is answered, that the
+                                                              result sink is ready and that no request is
+                                                              queued ahead of its read. Responses of update
+                                                              reads and of other lookups that reach the block
+                                                              ahead of its own don't block it.
 Update latency  Le + Lf + Lp + 64 cycles                      A group-creating add, from the handshake of its
                                                               CMD_PUSH write to the B handshake of its pointer
                                                               write. Le is the latency of the read of e, Lf
                                                               the largest latency among the 32 fill writes,
                                                               and Lp the latency of the pointer write. The
                                                               add is pushed after STATUS.ALLOC_READY is set,
-                                                              with no B response of an earlier write waiting.
-                                                              It moves to the issue stage (section 7.6) in
-                                                              the cycle after its push, so no command waits
-                                                              ahead of it, and there a context is idle and no
-                                                              hazard holds it. The memory holds ARREADY,
-                                                              AWREADY and WREADY high.
+                                                              with no B response of an earlier control-port
+                                                              write waiting. It moves to the issue stage
+                                                              (section 7.6) in the cycle after its push, so no
+                                                              command waits ahead of it, and there a context
+                                                              is idle and no hazard holds it. The memory holds
+                                                              ARREADY, AWREADY and WREADY high.
 ==============  ============================================  ================================================
 
 The design budgets L + 12 cycles for a lookup, and 30 cycles beyond the
