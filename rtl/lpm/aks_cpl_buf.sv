@@ -43,9 +43,6 @@ module aks_cpl_buf
   // Sizes
   // --------------------------------------------------------------------------
   localparam int unsigned SLOT_W = $clog2(SLOT_COUNT);
-  localparam int unsigned BANK_W = $clog2(BANK_COUNT);
-  localparam int unsigned BANK_DEPTH = SLOT_COUNT / BANK_COUNT;
-  localparam int unsigned BANK_INDEX_W = SLOT_W - BANK_W;
   localparam int unsigned SLOTS_PER_STREAM = SLOT_COUNT / STREAM_COUNT;
   localparam int unsigned RING_W = $clog2(SLOTS_PER_STREAM);
   localparam int unsigned STREAM_W = (STREAM_COUNT > 1) ? $clog2(STREAM_COUNT) : 1;
@@ -55,76 +52,40 @@ module aks_cpl_buf
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_FIFO_DEPTH + 1);
 
   // --------------------------------------------------------------------------
-  // Bank arbitration
+  // Lane intake
   // --------------------------------------------------------------------------
-  // Each bank takes one lane per cycle. A lane that loses keeps its beat and
-  // only its own port waits.
-  logic        [BANK_COUNT-1:0][PORT_COUNT-1:0] bank_req;
-  logic        [BANK_COUNT-1:0][PORT_COUNT-1:0] bank_gnt;
-  logic        [BANK_COUNT-1:0]                 bank_valid;
-  logic        [BANK_COUNT-1:0][    PORT_W-1:0] bank_lane;
-  lookup_rsp_t [BANK_COUNT-1:0]                 bank_rsp;
+  // Every lane is taken in every cycle. Ready is the reset net itself, so no
+  // lane is taken while the buffer is in reset.
+  logic [PORT_COUNT-1:0] lane_valid;
 
-  always_comb begin
-    for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      for (int lane = 0; lane < PORT_COUNT; lane++) begin
-        bank_req[bank][lane] = lk_rsp_valid_i[lane] &&
-            (lk_rsp_i[lane].slot[BANK_W-1:0] == BANK_W'(bank));
-      end
-    end
-  end
-
-  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_arb
-    aks_rr_arb #(
-        .N(PORT_COUNT)
-    ) u_arb (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .req_i    (bank_req[bank]),
-        .advance_i(bank_valid[bank]),
-        .valid_o  (bank_valid[bank]),
-        .gnt_o    (bank_gnt[bank]),
-        .gnt_idx_o(bank_lane[bank])
-    );
-
-    assign bank_rsp[bank] = lk_rsp_i[bank_lane[bank]];
-  end
-
-  // Ready is gated with the reset itself rather than a flag register, which
-  // would fan out into every bank's arbiter and the done-bit decode
-  always_comb begin
-    lk_rsp_ready_o = '0;
-    for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      lk_rsp_ready_o |= bank_gnt[bank];
-    end
-    lk_rsp_ready_o &= {PORT_COUNT{rst_ni}};
-  end
+  assign lk_rsp_ready_o = {PORT_COUNT{rst_ni}};
+  assign lane_valid     = lk_rsp_valid_i & lk_rsp_ready_o;
 
   // --------------------------------------------------------------------------
   // Response decode
   // --------------------------------------------------------------------------
-  logic [BANK_COUNT-1:0]                   bank_to_group;
-  logic [BANK_COUNT-1:0]                   bank_done;
-  logic [BANK_COUNT-1:0]                   bank_mem_error;
-  logic [BANK_COUNT-1:0][BANK_INDEX_W-1:0] bank_index;
-  logic [BANK_COUNT-1:0][     GROUP_W-1:0] bank_group;
-  logic [BANK_COUNT-1:0][   OUTCOME_W-1:0] bank_outcome;
+  logic [PORT_COUNT-1:0]                lane_to_group;
+  logic [PORT_COUNT-1:0]                lane_done;
+  logic [PORT_COUNT-1:0]                lane_mem_error;
+  logic [PORT_COUNT-1:0][   SLOT_W-1:0] lane_slot;
+  logic [PORT_COUNT-1:0][  GROUP_W-1:0] lane_group;
+  logic [PORT_COUNT-1:0][OUTCOME_W-1:0] lane_outcome;
 
   // An extended entry read from a group is a memory error
   always_comb begin
-    for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      bank_to_group[bank] = bank_valid[bank] && !bank_rsp[bank].group &&
-          !bank_rsp[bank].error && bank_rsp[bank].entry.valid && bank_rsp[bank].entry.extended;
-      bank_done[bank] = bank_valid[bank] && !bank_to_group[bank];
-      bank_mem_error[bank] = bank_rsp[bank].error ||
-          (bank_rsp[bank].entry.valid && bank_rsp[bank].entry.extended);
-      bank_index[bank] = bank_rsp[bank].slot[SLOT_W-1:BANK_W];
-      bank_group[bank] = bank_rsp[bank].entry.data[GROUP_W-1:0];
-      bank_outcome[bank] = {
-        bank_mem_error[bank],
-        bank_rsp[bank].entry.valid,
-        bank_rsp[bank].entry.depth,
-        bank_rsp[bank].entry.data
+    for (int lane = 0; lane < PORT_COUNT; lane++) begin
+      lane_to_group[lane] = lane_valid[lane] && !lk_rsp_i[lane].group &&
+          !lk_rsp_i[lane].error && lk_rsp_i[lane].entry.valid && lk_rsp_i[lane].entry.extended;
+      lane_done[lane] = lane_valid[lane] && !lane_to_group[lane];
+      lane_mem_error[lane] = lk_rsp_i[lane].error ||
+          (lk_rsp_i[lane].entry.valid && lk_rsp_i[lane].entry.extended);
+      lane_slot[lane] = lk_rsp_i[lane].slot[SLOT_W-1:0];
+      lane_group[lane] = lk_rsp_i[lane].entry.data[GROUP_W-1:0];
+      lane_outcome[lane] = {
+        lane_mem_error[lane],
+        lk_rsp_i[lane].entry.valid,
+        lk_rsp_i[lane].entry.depth,
+        lk_rsp_i[lane].entry.data
       };
     end
   end
@@ -140,9 +101,9 @@ module aks_cpl_buf
       .dest_we_i   (alloc_valid_i),
       .dest_slot_i (alloc_i.slot),
       .dest_low_i  (alloc_i.dest_low),
-      .push_i      (bank_to_group),
-      .push_index_i(bank_index),
-      .push_group_i(bank_group),
+      .push_i      (lane_to_group),
+      .push_slot_i (lane_slot),
+      .push_group_i(lane_group),
       .group_base_i(group_base_i),
       .grp_valid_o (grp_valid_o),
       .grp_port_o  (grp_port_o),
@@ -172,43 +133,69 @@ module aks_cpl_buf
   );
 
   // --------------------------------------------------------------------------
-  // Result banks
+  // Lane RAMs and lane record
   // --------------------------------------------------------------------------
-  logic [BANK_COUNT-1:0]                outcome_read;
-  logic [BANK_COUNT-1:0][OUTCOME_W-1:0] outcome_rdata;
+  // Each lane writes the final outcome of a slot into its own RAM, and the
+  // slot's lane record names that RAM for the release.
+  logic [SLOT_COUNT-1:0][PORT_COUNT-1:0] slot_hit;
+  logic [SLOT_COUNT-1:0][    PORT_W-1:0] slot_lane;
+  logic [SLOT_COUNT-1:0][    PORT_W-1:0] slot_lane_q;
+  logic [SLOT_COUNT-1:0]                 done_set;
+  logic [    PORT_W-1:0]                 release_lane;
+  logic [PORT_COUNT-1:0]                 outcome_read;
+  logic [PORT_COUNT-1:0][ OUTCOME_W-1:0] outcome_rdata;
 
-  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_result_bank
-    assign outcome_read[bank] = release_grant && (release_slot[BANK_W-1:0] == BANK_W'(bank));
+  for (genvar lane = 0; lane < PORT_COUNT; lane++) begin : g_lane_ram
+    assign outcome_read[lane] = release_grant && (release_lane == PORT_W'(lane));
 
     aks_ram_1r1w #(
         .WIDTH(OUTCOME_W),
-        .DEPTH(BANK_DEPTH)
+        .DEPTH(SLOT_COUNT)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .we_i   (bank_done[bank]),
-        .waddr_i(bank_index[bank]),
-        .wdata_i(bank_outcome[bank]),
-        .re_i   (outcome_read[bank]),
-        .raddr_i(release_slot[SLOT_W-1:BANK_W]),
-        .rdata_o(outcome_rdata[bank])
+        .we_i   (lane_done[lane]),
+        .waddr_i(lane_slot[lane]),
+        .wdata_i(lane_outcome[lane]),
+        .re_i   (outcome_read[lane]),
+        .raddr_i(release_slot),
+        .rdata_o(outcome_rdata[lane])
     );
+  end
+
+  // At most one lane finishes a slot in a cycle, so the lane number is an OR
+  // of the hits with no priority
+  always_comb begin
+    slot_hit = '0;
+    for (int lane = 0; lane < PORT_COUNT; lane++) begin
+      if (lane_done[lane]) begin
+        slot_hit[lane_slot[lane]][lane] = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      done_set[slot]  = |slot_hit[slot];
+      slot_lane[slot] = '0;
+      for (int lane = 0; lane < PORT_COUNT; lane++) begin
+        slot_lane[slot] |= slot_hit[slot][lane] ? PORT_W'(lane) : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if (done_set[slot]) begin
+        slot_lane_q[slot] <= slot_lane[slot];
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
   // Done bits
   // --------------------------------------------------------------------------
   logic [SLOT_COUNT-1:0] done_q;
-  logic [SLOT_COUNT-1:0] done_set;
   logic [SLOT_COUNT-1:0] done_clear;
 
   always_comb begin
-    done_set = '0;
-    for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      if (bank_done[bank]) begin
-        done_set[bank_rsp[bank].slot] = 1'b1;
-      end
-    end
     done_clear = '0;
     if (release_grant) begin
       done_clear[release_slot] = 1'b1;
@@ -226,16 +213,20 @@ module aks_cpl_buf
   // --------------------------------------------------------------------------
   // Head detect
   // --------------------------------------------------------------------------
-  // head_ready_q holds the registered done bit of the head slot. Both the
-  // head and the slot after it are read every cycle, so a release can be
-  // followed by the next one in the following cycle.
+  // head_ready_q holds the registered done bit of the head slot and
+  // head_lane_q its lane record. Both the head and the slot after it are read
+  // every cycle, so a release can be followed by the next one in the
+  // following cycle.
   logic [STREAM_COUNT-1:0][RING_W-1:0] head_q;
   logic [STREAM_COUNT-1:0]             head_ready_q;
+  logic [STREAM_COUNT-1:0][PORT_W-1:0] head_lane_q;
   logic [STREAM_COUNT-1:0][SLOT_W-1:0] head_slot;
   logic [STREAM_COUNT-1:0][RING_W-1:0] next_index;
   logic [STREAM_COUNT-1:0][SLOT_W-1:0] next_slot;
   logic [STREAM_COUNT-1:0]             head_done;
   logic [STREAM_COUNT-1:0]             next_done;
+  logic [STREAM_COUNT-1:0][PORT_W-1:0] head_lane;
+  logic [STREAM_COUNT-1:0][PORT_W-1:0] next_lane;
   logic [STREAM_COUNT-1:0]             out_room;
   logic [STREAM_COUNT-1:0]             release_req;
   logic [STREAM_COUNT-1:0]             release_gnt;
@@ -248,6 +239,8 @@ module aks_cpl_buf
       next_slot[stream]   = SLOT_W'(stream * SLOTS_PER_STREAM) | SLOT_W'(next_index[stream]);
       head_done[stream]   = done_q[head_slot[stream]];
       next_done[stream]   = done_q[next_slot[stream]];
+      head_lane[stream]   = slot_lane_q[head_slot[stream]];
+      next_lane[stream]   = slot_lane_q[next_slot[stream]];
       release_req[stream] = head_ready_q[stream] && out_room[stream];
     end
   end
@@ -266,21 +259,26 @@ module aks_cpl_buf
 
   if (STREAM_COUNT > 1) begin : g_release_select
     assign release_slot = head_slot[release_stream];
+    assign release_lane = head_lane_q[release_stream];
   end else begin : g_release_single
     assign release_slot = head_slot[0];
+    assign release_lane = head_lane_q[0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q       <= '0;
       head_ready_q <= '0;
+      head_lane_q  <= '0;
     end else begin
       for (int stream = 0; stream < STREAM_COUNT; stream++) begin
         if (release_gnt[stream]) begin
           head_q[stream]       <= head_q[stream] + 1'b1;
           head_ready_q[stream] <= next_done[stream];
+          head_lane_q[stream]  <= next_lane[stream];
         end else begin
           head_ready_q[stream] <= head_done[stream];
+          head_lane_q[stream]  <= head_lane[stream];
         end
       end
     end
@@ -291,7 +289,7 @@ module aks_cpl_buf
   // --------------------------------------------------------------------------
   logic                         read_valid_q;
   logic        [  STREAM_W-1:0] read_stream_q;
-  logic        [    BANK_W-1:0] read_bank_q;
+  logic        [    PORT_W-1:0] read_lane_q;
   logic                         read_mem_error;
   logic                         read_entry_valid;
   logic        [   DEPTH_W-1:0] read_depth;
@@ -313,11 +311,11 @@ module aks_cpl_buf
   always_ff @(posedge clk_i) begin
     if (release_grant) begin
       read_stream_q <= release_stream;
-      read_bank_q   <= release_slot[BANK_W-1:0];
+      read_lane_q   <= release_lane;
     end
   end
 
-  assign {read_mem_error, read_entry_valid, read_depth, read_next_hop} = outcome_rdata[read_bank_q];
+  assign {read_mem_error, read_entry_valid, read_depth, read_next_hop} = outcome_rdata[read_lane_q];
   assign {read_tag, read_vrf} = meta_rdata;
 
   // The default route is sampled in the cycle before retire_seq_o counts the
@@ -443,9 +441,19 @@ module aks_cpl_buf
   `AKS_ASSERT_STATIC(vrf_count_a, (VRF_COUNT >= 1) && (VRF_COUNT <= VRF_MAX))
   `AKS_ASSERT_STATIC(ring_power_of_two_a, SLOTS_PER_STREAM == (1 << RING_W))
 
+  // The property samples rst_ni itself, because the disable lets go at the
+  // edge where reset ends, where the sampled ready is still low
+  `AKS_ASSERT(lanes_ready_a, rst_ni |-> (lk_rsp_ready_o == '1))
+
   for (genvar lane = 0; lane < PORT_COUNT; lane++) begin : g_lane_assert
-    `AKS_ASSERT_HANDSHAKE(rsp_hold_a, lk_rsp_valid_i[lane], lk_rsp_ready_o[lane], lk_rsp_i[lane])
     `AKS_ASSERT(rsp_known_a, lk_rsp_valid_i[lane] |-> !$isunknown(lk_rsp_i[lane]))
+    `AKS_ASSERT(rsp_slot_in_range_a,
+                lk_rsp_valid_i[lane] |-> (int'(lk_rsp_i[lane].slot) < SLOT_COUNT))
+    for (genvar other = lane + 1; other < PORT_COUNT; other++) begin : g_pair
+      `AKS_ASSERT_NEVER(
+          one_lane_per_slot_a,
+          lane_valid[lane] && lane_valid[other] && (lane_slot[lane] == lane_slot[other]))
+    end
   end
 
   `AKS_ASSERT_KNOWN(alloc_valid_known_a, alloc_valid_i)
@@ -478,7 +486,7 @@ module aks_cpl_buf
 
   always_comb begin
     for (int lane = 0; lane < PORT_COUNT; lane++) begin
-      rsp_expected[lane] = slot_state_q[lk_rsp_i[lane].slot] ==
+      rsp_expected[lane] = slot_state_q[lane_slot[lane]] ==
           (lk_rsp_i[lane].group ? SLOT_GROUP : SLOT_FIRST);
     end
   end
@@ -493,9 +501,9 @@ module aks_cpl_buf
         slot_state_q[alloc_i.slot] <= SLOT_FIRST;
         alloc_ptr_q[alloc_stream]  <= alloc_ptr_q[alloc_stream] + 1'b1;
       end
-      for (int bank = 0; bank < BANK_COUNT; bank++) begin
-        if (bank_valid[bank]) begin
-          slot_state_q[bank_rsp[bank].slot] <= bank_to_group[bank] ? SLOT_GROUP : SLOT_DONE;
+      for (int lane = 0; lane < PORT_COUNT; lane++) begin
+        if (lane_valid[lane]) begin
+          slot_state_q[lane_slot[lane]] <= lane_to_group[lane] ? SLOT_GROUP : SLOT_DONE;
         end
       end
       if (release_grant) begin

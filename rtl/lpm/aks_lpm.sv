@@ -567,30 +567,19 @@ module aks_lpm
   `AKS_ASSERT(ep_free_quarantined_a,
               ep_free_fire |-> group_shadow_q[ep_free_group] == SHADOW_QUARANTINED, clk_i, rst_n)
 
-  // Only a lookup beat that loses its completion-buffer bank holds a read
-  // port's R slice, and a lane loses for at most three cycles in a row
-  localparam int unsigned RREADY_LOW_MAX = 3;
-
-  logic [PORT_COUNT-1:0][2:0] rready_low_q;
+  // Lookup and update beats never hold a read port's R slice, so RREADY is
+  // low only in the first cycle after the internal reset ends
+  logic started_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      rready_low_q <= '0;
+      started_q <= 1'b0;
     end else begin
-      for (int port = 0; port < PORT_COUNT; port++) begin
-        if (axi_rready[port]) begin
-          rready_low_q[port] <= '0;
-        end else if (rready_low_q[port] != '1) begin
-          rready_low_q[port] <= rready_low_q[port] + 1'b1;
-        end
-      end
+      started_q <= 1'b1;
     end
   end
 
-  for (genvar port = 0; port < PORT_COUNT; port++) begin : g_rready_assert
-    `AKS_ASSERT(rready_low_bound_a, !axi_rready[port] |-> 32'(rready_low_q[port]) < RREADY_LOW_MAX,
-                clk_i, rst_n)
-  end
+  `AKS_ASSERT(rready_high_a, started_q |-> axi_rready == '1, clk_i, rst_n)
 `endif
   `AKS_ASSERT(grp_push_port_a, grp_valid && grp_ready[grp_port] |-> grp_port == port_of(
                                grp_req.beat), clk_i, rst_n)

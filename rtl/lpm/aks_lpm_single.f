@@ -14,7 +14,7 @@ ${AKS_ROOT}/rtl/lpm/aks_key_intake.sv
 ${AKS_ROOT}/rtl/lpm/aks_rs_id_pool.sv
 ${AKS_ROOT}/rtl/lpm/aks_rs_port.sv
 ${AKS_ROOT}/rtl/lpm/aks_read_sched.sv
-${AKS_ROOT}/rtl/lpm/aks_cb_ram_fifo.sv
+${AKS_ROOT}/rtl/lpm/aks_cb_pending.sv
 ${AKS_ROOT}/rtl/lpm/aks_cb_reissue.sv
 ${AKS_ROOT}/rtl/lpm/aks_cpl_buf.sv
 ${AKS_ROOT}/rtl/lpm/aks_rw_issue.sv

@@ -31,9 +31,10 @@ bind aks_lpm aks_cov_lpm #(
 );
 
 bind aks_cpl_buf aks_cov_cpl_buf u_cov_cpl_buf (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .bank_req_i(bank_req)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lane_valid_i   (lane_valid),
+    .lane_to_group_i(lane_to_group)
 );
 
 bind aks_rs_port aks_cov_rs_port u_cov_rs_port (

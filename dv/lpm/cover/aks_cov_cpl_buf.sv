@@ -6,22 +6,18 @@
 module aks_cov_cpl_buf
   import aks_lpm_pkg::*;
 (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic [BANK_COUNT-1:0][PORT_COUNT-1:0] bank_req_i
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic [PORT_COUNT-1:0] lane_valid_i,
+    input logic [PORT_COUNT-1:0] lane_to_group_i
 );
 
-  // Two or more lanes want one bank in the same cycle
-  logic conflict;
+  // Every lane delivers a response in the same cycle
+  lanes_all_taken_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lane_valid_i == '1);
 
-  always_comb begin
-    conflict = 1'b0;
-    for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      conflict |= !$onehot0(bank_req_i[bank]);
-    end
-  end
-
-  bank_conflict_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) conflict);
+  // Two or more lanes push a slot into the group-pending FIFO in one cycle
+  group_pushes_together_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !$onehot0(lane_to_group_i));
 
 endmodule

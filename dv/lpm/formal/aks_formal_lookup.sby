@@ -24,8 +24,8 @@ long: timeout 900
 smtbmc yices
 
 [script]
-cpl_s1: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_lpm_pkg.sv aks_fifo.sv aks_reg_slice.sv aks_rr_arb.sv aks_ram_1r1w.sv aks_cb_ram_fifo.sv aks_cb_reissue.sv aks_cpl_buf.sv aks_fv_cpl_order.sv --top aks_fv_cpl_order -G STREAM_COUNT=1 -G SLOT_COUNT=8
-cpl_s2: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_lpm_pkg.sv aks_fifo.sv aks_reg_slice.sv aks_rr_arb.sv aks_ram_1r1w.sv aks_cb_ram_fifo.sv aks_cb_reissue.sv aks_cpl_buf.sv aks_fv_cpl_order.sv --top aks_fv_cpl_order -G STREAM_COUNT=2 -G SLOT_COUNT=8
+cpl_s1: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_lpm_pkg.sv aks_fifo.sv aks_reg_slice.sv aks_rr_arb.sv aks_ram_1r1w.sv aks_cb_pending.sv aks_cb_reissue.sv aks_cpl_buf.sv aks_fv_cpl_order.sv --top aks_fv_cpl_order -G STREAM_COUNT=1 -G SLOT_COUNT=8
+cpl_s2: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_lpm_pkg.sv aks_fifo.sv aks_reg_slice.sv aks_rr_arb.sv aks_ram_1r1w.sv aks_cb_pending.sv aks_cb_reissue.sv aks_cpl_buf.sv aks_fv_cpl_order.sv --top aks_fv_cpl_order -G STREAM_COUNT=2 -G SLOT_COUNT=8
 cpl_s1: prep -top aks_fv_cpl_order
 cpl_s2: prep -top aks_fv_cpl_order
 read_n4: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_lpm_pkg.sv aks_rw_pkg.sv aks_fifo.sv aks_reg_slice.sv aks_rr_arb.sv aks_find_first.sv aks_rs_id_pool.sv aks_rs_port.sv aks_fv_read_id.sv --top aks_fv_read_id -G ID_COUNT=4 -G QUEUE_DEPTH=2
@@ -40,7 +40,7 @@ ${AKS_ROOT}/rtl/common/aks_fifo.sv
 ${AKS_ROOT}/rtl/common/aks_reg_slice.sv
 ${AKS_ROOT}/rtl/common/aks_rr_arb.sv
 ${AKS_ROOT}/rtl/common/aks_ram_1r1w.sv
-${AKS_ROOT}/rtl/lpm/aks_cb_ram_fifo.sv
+${AKS_ROOT}/rtl/lpm/aks_cb_pending.sv
 ${AKS_ROOT}/rtl/lpm/aks_cb_reissue.sv
 ${AKS_ROOT}/rtl/lpm/aks_cpl_buf.sv
 ${AKS_ROOT}/rtl/common/aks_find_first.sv
