@@ -20,15 +20,15 @@ module tb_aks_cpl_buf
   localparam int unsigned SLOTS_PER_STREAM = SLOT_COUNT / STREAM_COUNT;
   localparam int unsigned SEQ_MOD = 1 << EPOCH_SEQ_W;
   localparam int unsigned WHEEL_SIZE = 1024;
-  localparam int unsigned LANE_WAIT_LIMIT = 8;
+  localparam int unsigned BANK_COUNT = 4;
   localparam int unsigned HANG_LIMIT = 40000;
   localparam int unsigned HOLD_CYCLES = 8000;
   localparam int unsigned RANDOM_LOOKUPS = 40000;
   localparam int unsigned RESET_LOOKUPS = 6000;
   localparam int unsigned MAX_REPORTED = 20;
   // Edges from a lane handshake to the result handshake in an idle buffer.
-  // The handshake edge writes the bank and the done bit, then head detect and
-  // RAM read take 2, output FIFO and slice 2, and one more edge takes the
+  // The handshake edge writes the lane RAM and the done bit, then head detect
+  // and RAM read take 2, output FIFO and slice 2, and one more edge takes the
   // result.
   localparam int unsigned LATENCY_LIMIT = 5;
 
@@ -125,6 +125,7 @@ module tb_aks_cpl_buf
   int unsigned                         alloc_pct;
   bit                                  alloc_direct_only;
   bit                                  alloc_extended_only;
+  bit                                  lane_same_bank;
   bit              [ STREAM_COUNT-1:0] alloc_streams;
   int unsigned                         latency_min;
   int unsigned                         latency_max;
@@ -161,7 +162,7 @@ module tb_aks_cpl_buf
   longint unsigned                     alloc_count         [STREAM_COUNT];
   longint unsigned                     release_count       [STREAM_COUNT];
   longint unsigned                     result_count        [STREAM_COUNT];
-  int unsigned                         lane_wait           [  PORT_COUNT];
+  int unsigned                         group_order_q       [           $];
   int unsigned                         responses_open;
 
   dflt_route_t                         dflt_current        [     VRF_MAX];
@@ -189,7 +190,10 @@ module tb_aks_cpl_buf
   int unsigned                         count_first_kind    [           4];
   int unsigned                         count_group_kind    [           4];
   int unsigned                         count_status        [           4];
-  int unsigned                         count_conflicts;
+  int unsigned                         count_bank_shared;
+  int unsigned                         count_bank_all;
+  int unsigned                         count_pushes_shared;
+  int unsigned                         count_pushes_all;
   int unsigned                         count_group_reqs;
   int unsigned                         max_in_flight;
 
@@ -345,9 +349,7 @@ module tb_aks_cpl_buf
     dflt_pending   = 1'b0;
     grp_held       = 1'b0;
     res_held       = '0;
-    for (int lane = 0; lane < PORT_COUNT; lane++) begin
-      lane_wait[lane] = 0;
-    end
+    group_order_q.delete();
   endfunction
 
   // --------------------------------------------------------------------------
@@ -465,6 +467,13 @@ module tb_aks_cpl_buf
       end
       slot = int'(grp_req.slot);
       rec  = slot_rec[slot];
+      if (group_order_q.size() == 0) begin
+        fail($sformatf("group request for slot %0d with none pending", slot));
+      end else begin
+        check(group_order_q[0] == slot, $sformatf(
+              "group request for slot %0d, expected slot %0d first", slot, group_order_q[0]));
+        void'(group_order_q.pop_front());
+      end
       if (slot_phase[slot] != PHASE_GROUP_REQ) begin
         fail($sformatf("group request for slot %0d in phase %0d", slot, slot_phase[slot]));
         return;
@@ -489,47 +498,44 @@ module tb_aks_cpl_buf
     end
   endtask
 
+  // Every lane is taken in every cycle, and a first-level response that
+  // needs a group read joins the back of the group order, lanes in number
+  // order within a cycle
   task automatic observe_lanes();
     int unsigned slot;
-    int          contenders;
-    int          winners;
+    int          sharing;
+    int          group_pushes;
+    if (lk_rsp_ready != '1) begin
+      fail($sformatf("lane ready is %b out of reset", lk_rsp_ready));
+    end
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      contenders = 0;
-      winners    = 0;
+      sharing = 0;
       for (int lane = 0; lane < PORT_COUNT; lane++) begin
         if (lk_rsp_valid[lane] && lk_rsp[lane].slot[1:0] == 2'(bank)) begin
-          contenders++;
-          winners += int'(lk_rsp_ready[lane]);
+          sharing++;
         end
       end
-      if (contenders > 1) begin
-        count_conflicts++;
+      if (sharing > 1) begin
+        count_bank_shared++;
       end
-      if (contenders > 0 && winners != 1) begin
-        fail($sformatf("bank %0d: %0d lanes accepted out of %0d", bank, winners, contenders));
+      if (sharing == PORT_COUNT) begin
+        count_bank_all++;
       end
     end
+    group_pushes = 0;
     for (int lane = 0; lane < PORT_COUNT; lane++) begin
-      if (lk_rsp_ready[lane] && !lk_rsp_valid[lane]) begin
-        fail($sformatf("lane %0d ready without a response", lane));
-      end
       if (!(lk_rsp_valid[lane] && lk_rsp_ready[lane])) begin
-        if (lk_rsp_valid[lane]) begin
-          lane_wait[lane]++;
-          if (lane_wait[lane] == LANE_WAIT_LIMIT) begin
-            fail($sformatf("lane %0d waited %0d cycles", lane, LANE_WAIT_LIMIT));
-          end
-        end
         continue;
       end
-      lane_wait[lane] = 0;
-      progress_cycle  = cycle;
+      progress_cycle = cycle;
       responses_open--;
       slot = int'(lk_rsp[lane].slot);
       done_cycle[slot] = cycle;
       if (!lk_rsp[lane].group) begin
         if (!slot_rec[slot].first_error && is_extended(slot_rec[slot].first_entry)) begin
           slot_phase[slot] = PHASE_GROUP_REQ;
+          group_order_q.push_back(slot);
+          group_pushes++;
         end else begin
           slot_phase[slot] = PHASE_DONE;
         end
@@ -537,15 +543,36 @@ module tb_aks_cpl_buf
         slot_phase[slot] = PHASE_DONE;
       end
     end
+    if (group_pushes > 1) begin
+      count_pushes_shared++;
+    end
+    if (group_pushes == PORT_COUNT) begin
+      count_pushes_all++;
+    end
   endtask
 
   // --------------------------------------------------------------------------
   // Stimulus at each clock edge
   // --------------------------------------------------------------------------
+  // First response of the given bank in the ready pool from a start place,
+  // or the start place if it holds none
+  function automatic int unsigned same_bank_pick(input int unsigned start, input logic [1:0] bank);
+    int unsigned place;
+    for (int unsigned step = 0; step < ready_pool.size(); step++) begin
+      place = (start + step) % ready_pool.size();
+      if (ready_pool[place].slot % BANK_COUNT == bank) begin
+        return place;
+      end
+    end
+    return start;
+  endfunction
+
   task automatic drive_lanes();
     int unsigned pick;
     rsp_item_t   item;
     int unsigned now;
+    int          first_bank;
+    first_bank = -1;
     now = int'(cycle % WHEEL_SIZE);
     for (int index = 0; index < wheel[now].size(); index++) begin
       ready_pool.push_back(wheel[now][index]);
@@ -562,7 +589,13 @@ module tb_aks_cpl_buf
         continue;
       end
       pick = $urandom_range(ready_pool.size() - 1, 0);
+      if (lane_same_bank && first_bank >= 0) begin
+        pick = same_bank_pick(pick, 2'(first_bank));
+      end
       item = ready_pool[pick];
+      if (first_bank < 0) begin
+        first_bank = int'(item.slot % BANK_COUNT);
+      end
       ready_pool[pick] = ready_pool[ready_pool.size()-1];
       void'(ready_pool.pop_back());
       responses_open++;
@@ -605,7 +638,7 @@ module tb_aks_cpl_buf
     rec.dest_low = 8'($urandom);
     kind         = pick_first_kind();
     if (alloc_extended_only) begin
-      kind = (slot % BANK_COUNT == 0) ? KIND_EXTENDED : KIND_DIRECT;
+      kind = KIND_EXTENDED;
     end
     count_first_kind[kind]++;
     rec.first_entry = make_entry(kind);
@@ -916,8 +949,8 @@ module tb_aks_cpl_buf
     alloc_streams     = '1;
   endtask
 
-  // Group reads of one bank queue up while the scheduler refuses them, then
-  // must leave at one per cycle once it accepts them again
+  // Every slot waits for a group read while the scheduler refuses them, and
+  // the group reads must then leave at one per cycle once it accepts them
   task automatic phase_reissue();
     longint unsigned span;
     int unsigned     extended;
@@ -945,8 +978,31 @@ module tb_aks_cpl_buf
     span = grp_measure_last - grp_measure_first + 1;
     $display("re-issue: %0d group reads in %0d cycles", grp_measure_count, span);
     sustained = (grp_measure_count == extended) && (span == grp_measure_count);
-    check(sustained && extended >= SLOT_COUNT / BANK_COUNT - BANK_COUNT, $sformatf(
+    check(sustained && extended == SLOT_COUNT, $sformatf(
           "%0d group reads in %0d cycles, %0d expected", grp_measure_count, span, extended));
+    alloc_extended_only = 1'b0;
+  endtask
+
+  // Responses of every slot wait in the pool, then each cycle's four lanes
+  // carry slots of one bank. With every first-level entry extended, the four
+  // lanes also push four group reads in one cycle.
+  task automatic phase_bank_burst(input bit extended);
+    alloc_direct_only   = 1'b0;
+    alloc_extended_only = extended;
+    alloc_streams       = '1;
+    dflt_per_mille      = 0;
+    set_traffic(100, 1, 16);
+    set_sinks(100);
+    lane_idle_pct = 100;
+    grp_ready_pct = 100;
+    alloc_budget  = SLOT_COUNT;
+    while (alloc_budget != 0 || wheel_count != 0) begin
+      @(posedge clk);
+    end
+    lane_same_bank = 1'b1;
+    lane_idle_pct  = 0;
+    wait_drained(extended ? "bank burst of group reads" : "bank burst");
+    lane_same_bank      = 1'b0;
     alloc_extended_only = 1'b0;
   endtask
 
@@ -998,6 +1054,7 @@ module tb_aks_cpl_buf
     measure_on          = 1'b0;
     grp_measure_on      = 1'b0;
     alloc_extended_only = 1'b0;
+    lane_same_bank      = 1'b0;
     min_latency         = 64'hFFFF_FFFF;
     set_traffic(100, 1, 40);
     set_sinks(100);
@@ -1032,6 +1089,8 @@ module tb_aks_cpl_buf
       phase_throughput(STREAM_COUNT'(2));
     end
     phase_reissue();
+    phase_bank_burst(1'b0);
+    phase_bank_burst(1'b1);
     phase_reset(RESET_LOOKUPS);
     phase_random(RANDOM_LOOKUPS / 4);
 
@@ -1044,13 +1103,19 @@ module tb_aks_cpl_buf
     $display("results miss %0d hit %0d memory error %0d, default changes %0d",
              count_status[RES_MISS], count_status[RES_HIT], count_status[RES_MEM_ERROR],
              dflt_changes);
-    $display("bank conflicts %0d, most slots in flight on one stream %0d", count_conflicts,
-             max_in_flight);
+    $display("cycles with lanes sharing a bank %0d, all lanes in one bank %0d", count_bank_shared,
+             count_bank_all);
+    $display("cycles with two or more group pushes %0d, four group pushes %0d",
+             count_pushes_shared, count_pushes_all);
+    $display("most slots in flight on one stream %0d", max_in_flight);
     $display("shortest response to result %0d cycles", min_latency);
     check(min_latency <= LATENCY_LIMIT, $sformatf(
           "shortest response to result took %0d cycles", min_latency));
     check(dflt_changes > 10, "too few default-route changes were exercised");
-    check(count_conflicts > 1000, "too few bank conflicts were exercised");
+    check(count_bank_shared > 1000, "too few cycles with lanes sharing a bank");
+    check(count_bank_all > 200, "too few cycles with all lanes in one bank");
+    check(count_pushes_shared > 1000, "too few cycles with two or more group pushes");
+    check(count_pushes_all > 100, "too few cycles with four group pushes");
     check(max_in_flight == SLOTS_PER_STREAM, "the slot ring never filled");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
