@@ -25,13 +25,13 @@ Two tops are shipped over one core. The table below lists them.
 ================  ===========  ==========  =================  ===============
 Top               Key streams  VRF tables  Slots per stream   BUILD register
 ================  ===========  ==========  =================  ===============
-aks_lpm_single    1            1           1,024              0x0102_0101
-aks_lpm_vrf       2            16          512                0x0102_1002
+aks_lpm_single    1            1           1,024              0x0103_0101
+aks_lpm_vrf       2            16          512                0x0103_1002
 ================  ===========  ==========  =================  ===============
 
-This specification describes release 1.2, whose BUILD register reads
-version 0x0102. What was run for the release, and what was not, is listed
-in the Aksu-LPM Microarchitecture, section 12.4.
+This specification describes release 1.3, whose BUILD register reads
+version 0x0103. What was run for the release, and what was not, is listed
+in the Aksu-LPM Microarchitecture, section 12.5.
 
 A slot holds one lookup from the time it leaves the stream's two-entry
 input register (section 4.3) until its result is released.
@@ -489,7 +489,7 @@ are cleared only by reset.
 Offset  Name                   Access  Reset        Fields
 ======  =====================  ======  ===========  ==================================================
 0x000   ID                     RO      0x414B_4C50  [31:0] identifier
-0x004   BUILD                  RO      see 1.1      [31:16] version 0x0102, [15:8] VRF count,
+0x004   BUILD                  RO      see 1.1      [31:16] version 0x0103, [15:8] VRF count,
                                                     [7:0] stream count
 0x008   GROUP_COUNT            RO      GROUP_COUNT  [16:0] GROUP_COUNT
 0x010   CTRL                   RW      0x0          [0] ENABLE

@@ -206,7 +206,7 @@ package aks_lpm_pkg;
   localparam logic [11:0] REG_GROUPS_LOST = 12'h14C;
 
   localparam logic [31:0] ID_VALUE = 32'h414B_4C50;
-  localparam logic [15:0] VERSION_VALUE = 16'h0102;
+  localparam logic [15:0] VERSION_VALUE = 16'h0103;
 
   // --------------------------------------------------------------------------
   // Port of a beat: XOR of the 2-bit fields of address bits 33:5

@@ -14,6 +14,7 @@ package aks_tb_pkg;
   localparam int unsigned VRF_LIMIT = 16;
   localparam int unsigned LENGTH_LIMIT = 32;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [15:0] SPEC_VERSION = 16'h0103;
 
   typedef logic [255:0] beat_data_t;
   typedef logic [31:0] entry_word_t;

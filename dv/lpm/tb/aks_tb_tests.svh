@@ -95,7 +95,7 @@
 
   task automatic configure();
     u_host.expect_register(REG_ID, ID_VALUE, "ID");
-    u_host.expect_register(REG_BUILD, {VERSION_VALUE, 8'(VRFS), 8'(STREAMS)}, "BUILD");
+    u_host.expect_register(REG_BUILD, {SPEC_VERSION, 8'(VRFS), 8'(STREAMS)}, "BUILD");
     u_host.expect_register(REG_GROUP_COUNT, 32'(GROUPS), "GROUP_COUNT");
     u_host.expect_register(REG_CTRL, 32'h0, "CTRL");
     u_host.wait_alloc_ready();
@@ -437,7 +437,7 @@
   // Register values that a reset sets, read before the table is configured
   task automatic check_reset_values();
     u_host.expect_register(REG_ID, ID_VALUE, "ID after reset");
-    u_host.expect_register(REG_BUILD, {VERSION_VALUE, 8'(VRFS), 8'(STREAMS)}, "BUILD after reset");
+    u_host.expect_register(REG_BUILD, {SPEC_VERSION, 8'(VRFS), 8'(STREAMS)}, "BUILD after reset");
     u_host.expect_register(REG_GROUP_COUNT, 32'(GROUPS), "GROUP_COUNT after reset");
     u_host.expect_register(REG_CTRL, 32'h0, "CTRL after reset");
     u_host.expect_register(REG_TABLE_BASE, 32'h0, "TABLE_BASE after reset");
