@@ -216,7 +216,8 @@ module aks_cpl_buf
   // head_ready_q holds the registered done bit of the head slot and
   // head_lane_q its lane record. Both the head and the slot after it are read
   // every cycle, so a release can be followed by the next one in the
-  // following cycle.
+  // following cycle. The lane record has no reset, so head_lane_q loads only
+  // from a done slot, to keep X off the lane RAMs' read enables.
   logic [STREAM_COUNT-1:0][RING_W-1:0] head_q;
   logic [STREAM_COUNT-1:0]             head_ready_q;
   logic [STREAM_COUNT-1:0][PORT_W-1:0] head_lane_q;
@@ -275,10 +276,14 @@ module aks_cpl_buf
         if (release_gnt[stream]) begin
           head_q[stream]       <= head_q[stream] + 1'b1;
           head_ready_q[stream] <= next_done[stream];
-          head_lane_q[stream]  <= next_lane[stream];
+          if (next_done[stream]) begin
+            head_lane_q[stream] <= next_lane[stream];
+          end
         end else begin
           head_ready_q[stream] <= head_done[stream];
-          head_lane_q[stream]  <= head_lane[stream];
+          if (head_done[stream]) begin
+            head_lane_q[stream] <= head_lane[stream];
+          end
         end
       end
     end
@@ -466,6 +471,7 @@ module aks_cpl_buf
   `AKS_ASSERT(release_onehot_a, $onehot0(release_o))
   `AKS_ASSERT_KNOWN(release_known_a, release_o)
   `AKS_ASSERT_KNOWN(res_valid_known_a, m_res_tvalid_o)
+  `AKS_ASSERT_KNOWN(head_lane_known_a, head_lane_q)
 
   // Slot life cycle, kept for checking only
 `ifndef AKS_ASSERT_OFF
