@@ -96,7 +96,9 @@ upd         Range-write, scheduler        Valid and ready per port, request held
 ent         Range-write, scheduler        Push. A read of e always finds room in the
                                           queue of its port.
 lk_rsp[p]   Scheduler, completion buffer  One lane per port, valid and ready,
-                                          through a register slice per lane
+                                          through a register slice per lane.
+                                          Ready is high in every cycle out of
+                                          reset.
 up_rsp[p]   Scheduler, range-write        One lane per port, valid and ready, with
                                           an urgent flag while a response of e waits
 e_shown[p]  Scheduler, range-write        One pulse per response of e, one cycle after
@@ -109,7 +111,8 @@ free        Epoch tracker and range-      Valid and ready into the allocator
             write, allocator
 ==========  ============================  ==========================================
 
-A response lane that is not accepted stalls only its own port's R channel.
+An update response lane that is not accepted holds only its own port's FIFO
+of update beats (section 2.2).
 
 2 Lookup Path
 =============
@@ -187,7 +190,7 @@ An assertion checks that every push finds room.
 
 A beat whose RID is 252 or higher is the response of a read of e. It skips
 these stages and enters a FIFO of its own (four entries, one per context),
-so it never waits behind lookup or update beats that wait for their lanes.
+so it never waits behind update beats that wait for their lane.
 RREADY is the R slice's registered ready alone, so a response of e waits on
 the bus only while the R slice is full. The FIFO head is offered on the
 update lane ahead of the head of the FIFO of update beats, unless an update
@@ -195,13 +198,11 @@ beat is already shown there and not yet taken. The lane is flagged urgent
 while the FIFO of responses of e holds a beat. One cycle after the first
 RVALID of a beat of e, the port reports its context on e_shown.
 
-The R slice fills only while the ID table stage holds a lookup beat behind
-one that waits in the lookup response register for the lane slice. The lane
-slice waits only for its completion-buffer bank, whose round-robin arbiter
-over the four lanes takes its beat after at most three lost cycles. Out of
-reset, RREADY is therefore low for at most three cycles in a row, apart from
-the first cycle after the internal reset ends, and an assertion in aks_lpm
-checks this bound.
+The completion buffer takes every lookup lane in every cycle out of reset,
+so the lane slice and the lookup response register never hold a beat for
+more than one cycle, and the ID table stage moves on in every cycle. The R
+slice therefore never fills, and RREADY is low only in the first cycle after
+the internal reset ends. An assertion in aks_lpm checks this.
 
 Any RRESP other than OKAY sets the error flag. An assertion checks that
 RLAST is high with every beat.
@@ -209,30 +210,40 @@ RLAST is high with every beat.
 2.3 Completion buffer
 ---------------------
 
-aks_cpl_buf banks its result storage four ways on slot bits [1:0]. Each bank
-has a round-robin arbiter over the four response lanes, and a lane that
-loses keeps its beat and stalls only its own port. The winning response is
-decoded in the same cycle:
+aks_cpl_buf takes a beat from every lookup response lane in every cycle, so
+its lane ready is high in every cycle out of reset and no lookup beat waits
+for it. The beat of each lane is decoded in the cycle of its arrival:
 
 * Any error is a memory error, whatever the entry holds.
-* A first-level entry with valid and extended set goes to the bank's
-  re-issue FIFO as (slot index, group).
+* A first-level entry with valid and extended set is pushed into the
+  group-pending FIFO as (slot, group).
 * A group entry with valid and extended set is a memory error.
 * Anything else is final. The outcome (error, valid, depth, data) is
-  written into the bank's 256 x 32 RAM and the slot's done bit is set.
+  written at the slot's address into the lane's own 1,024 x 32 RAM, the
+  lane number is written into the slot's lane record, and the slot's done
+  bit is set.
 
-The re-issue path (aks_cb_reissue) has one RAM FIFO (aks_cb_ram_fifo,
-256 x 24) per bank, so every slot of a bank fits and it never overflows. A
-round-robin arbiter pops one bank per cycle, the slot's dest[7:0] is read
-from a 1,024 x 8 RAM, and the group request is registered with its port
-before it is offered on the grp link.
+A slot has at most one read in flight, so at most one lane finishes a slot
+in a cycle. The lane record is written from the lanes' one-hot hits without
+priority, and up to four done bits are set in a cycle.
 
-Each stream has a head pointer and a registered head-ready bit. When a
-release is granted, the bit is reloaded from the done bit of the slot after
-the head, so a stream can release in consecutive cycles. A round-robin
-arbiter grants one release per cycle among streams whose head is ready and
-whose output FIFO has room. The grant reads the slot's tag and VRF
-(1,024 x 20 RAM) and the outcome. In the next cycle an invalid entry is
+The group-pending FIFO (aks_cb_pending) has a place for every slot, 1,024
+entries of 26 bits, so it never overflows. Place p is held in RAM p mod 4 of
+four 256 x 26 RAMs. The pushes of one cycle take consecutive places in lane
+order, so each RAM takes at most one write per cycle, and each RAM counts
+its own write row. The head is prefetched into the read register of its
+RAM, and only entries written at an earlier edge are read. The re-issue path (aks_cb_reissue) pops one entry per cycle
+in the order of arrival, reads the slot's dest[7:0] from a 1,024 x 8 RAM,
+and registers the group request with its port before it is offered on the
+grp link.
+
+Each stream has a head pointer, a registered head-ready bit and a
+registered head lane. When a release is granted, both are reloaded from the
+done bit and the lane record of the slot after the head, so a stream can
+release in consecutive cycles. A round-robin arbiter grants one release per
+cycle among streams whose head is ready and whose output FIFO has room. The
+grant reads the slot's tag and VRF (1,024 x 20 RAM) and the outcome from the
+lane RAM that the head lane names. In the next cycle an invalid entry is
 resolved against the default route of its VRF, and the result enters the
 stream's output FIFO (4 entries) and then its output register slice. The
 retirement sequence number counts in that cycle, after the default route
@@ -257,7 +268,7 @@ Cycle       Step
 4 + L       ID table read, ID freed
 5 + L       Lane select, lookup response register
 6 + L       Lookup response slice between the units
-7 + L       Bank arbitration, bank write, done bit
+7 + L       Lane RAM write, lane record, done bit
 8 + L       Head-ready bit
 9 + L       Release grant, RAM read
 10 + L      Default route, output FIFO push
@@ -267,18 +278,19 @@ Cycle       Step
 
 The total of L + 12 cycles meets the target of L + 16 with four cycles of
 margin. The slice at 6 + L keeps the read port's lane select out of the
-done-bit decode, whose fan-out covers every slot of a bank. The latency test
-checks it on every unblocked direct-entry lookup.
+done-bit decode, whose fan-out covers every slot. The latency test checks
+it on every unblocked direct-entry lookup.
 
-Update beats ahead of a lookup on its port add nothing to this total,
-whatever their number, because each leaves the ID table stage for the FIFO
-of update beats in the cycle after it arrives there. Only contention among
-lookups adds to it. The lookup beat can lose up to three cycles at its
-completion-buffer bank, each lookup beat ahead of it on its port can pass
-on the cycles that it loses at its own bank, up to three, and in
-aks_lpm_vrf the key and the result can each wait one cycle for the other
-stream at the intake and release arbiters. The tests lookup_latency_urgent
-(one update beat ahead while three update lanes are urgent) and
+Beats ahead of a lookup on its port add nothing to this total, whatever
+their number. An update beat leaves the ID table stage for the FIFO of
+update beats in the cycle after it arrives there, and the completion buffer
+takes the lookup beats of all four lane slices in the cycle in which the
+slices present them. In aks_lpm_vrf the key and the result can each wait
+one cycle for the other stream at the intake and release arbiters. Results
+leave each stream in key order at one per cycle, so a lookup whose older
+results of its stream are still to come when its read is answered is
+blocked, and its result follows theirs. The tests lookup_latency_urgent (one
+update beat ahead while three update lanes are urgent) and
 lookup_behind_updates (one to eight update beats ahead) measure L + 12 in
 both builds.
 
@@ -301,8 +313,8 @@ is always accepted within a bounded number of cycles whatever AR, AW or W do
 on any port.
 
 * A lookup read owns its slot. A first-level response that turns into a
-  group read lands in the re-issue FIFO, which has room for every slot of
-  its bank.
+  group read lands in the group-pending FIFO, which has room for every
+  slot.
 * An update read of a first-level or group beat owns a place in the write
   queue of its beat's port, taken when it issues, and the modify stage
   accepts one update response every cycle without waiting. A read of e never
@@ -529,10 +541,8 @@ follows.
   it starts, and the issue stage starts at most one command every three
   cycles, so two reads of e meet only when another context re-reads e after
   a failed pointer or collapse write.
-* Response of e on the bus. It is taken as soon as the R slice has room.
-  Only a lookup beat that waits for its completion-buffer bank can fill the
-  slice, and it waits at most three cycles (section 2.2), so the wait is at
-  most three cycles, within the six that this budget allows.
+* Response of e on the bus. RREADY is high in every cycle out of reset but
+  the first (section 2.2), so it is taken in the cycle of its RVALID.
 * Response of e at the modify stage. It waits for an update beat already
   shown on its own lane, and each of the two waits for at most one beat of
   each other lane shown before it, so the wait is at most seven cycles.
@@ -554,16 +564,13 @@ with it. The table below sums the sources that can act on one add together.
 Case                                                        Cycles   Target
 ==========================================================  =======  ======
 One add, no other traffic                                   30       64
-One add, the front beat of its port's R path waits          36       64
-for its bank (30 + 6)
 Other contexts run range updates whose reads share          41       64
 the port of e with lookups in both lookup queues.
 The response of e waits for an update beat on its
 lane, and their collapse writes are ahead (30 + 8 + 3)
 Three other adds fill at once, the four responses of        63       64
-e showed RVALID in one cycle on four ports behind
-lookup beats waiting for one bank, and this add is
-last in the order (30 + 6 + 24 + 3)
+e showed RVALID in one cycle on four ports, and this
+add is last in the order (30 + 6 + 24 + 3)
 Two other adds fill ahead of it and the fourth              59       64
 context runs range updates, whose update beat holds
 the front of the port's path (30 + 8 + 18 + 2 + 1)
@@ -698,8 +705,8 @@ Array                          Size            Wrapper       Access
 =============================  ==============  ============  ================================
 Slot tag and VRF               1,024 x 20      aks_ram_1r1w  Write at intake, read at release
 Slot dest[7:0]                 1,024 x 8       aks_ram_1r1w  Write at intake, read at re-issue
-Result banks                   4 x 256 x 32    aks_ram_1r1w  Write from a lane, read at release
-Re-issue FIFOs                 4 x 256 x 24    aks_ram_1r1w  One write, one read each
+Lane RAMs                      4 x 1,024 x 32  aks_ram_1r1w  Write from a lane, read at release
+Group-pending FIFO             4 x 256 x 26    aks_ram_1r1w  One write, one read each
 Free bitmap                    256 x 256       aks_ram_1rw   One read or write per cycle
 =============================  ==============  ============  ================================
 
@@ -708,8 +715,8 @@ register-file macros (128x64, 64x64, 32x46) have one read and one write
 port. aks_ram_1r1w tiles register-file macros and aks_ram_1rw tiles SRAM
 macros, each choosing the kind of least area. Arrays of 4,096 bits or less
 are flops: the ID tables (4 x 256 x 15), the ID free vectors, the done bits
-(1,024), the request queues, the FIFOs of responses of e (4 x 4 x 259) and
-the quarantine FIFO.
+(1,024), the lane records (1,024 x 2), the request queues, the FIFOs of
+responses of e (4 x 4 x 259) and the quarantine FIFO.
 
 8 Timing
 ========
@@ -894,8 +901,10 @@ of the lookup path and every status code.
 =========================  ====================================================  ==============================
 Cover point                Condition                                             Test (build)
 =========================  ====================================================  ==============================
-bank_conflict_c            Two or more response lanes want one completion-       static_direct (single)
-                           buffer bank in one cycle
+lanes_all_taken_c          Every lookup response lane delivers a beat to the     static_direct (single)
+                           completion buffer in one cycle
+group_pushes_together_c    Two or more lookup response lanes push a slot into    slverr_first (single)
+                           the group-pending FIFO in one cycle
 group_reissue_single_c     A group read is re-issued                             slverr_first (single)
 group_reissue_vrf_c        A group read is re-issued                             backpressure (vrf)
 result_backpressure_c      A result waits with TREADY low                        backpressure (vrf)
