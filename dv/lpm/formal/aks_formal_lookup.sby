@@ -21,7 +21,10 @@ cover_read_id: depth 12
 long: timeout 900
 
 [engines]
-smtbmc yices
+cpl_order_s1: smtbmc bitwuzla
+cpl_order_s2: smtbmc bitwuzla
+cover_cpl: smtbmc yices
+read: smtbmc yices
 
 [script]
 cpl_s1: read_slang -D FORMAL -D AKS_ASSERT_OFF aks_lpm_pkg.sv aks_fifo.sv aks_reg_slice.sv aks_rr_arb.sv aks_ram_1r1w.sv aks_cb_pending.sv aks_cb_reissue.sv aks_cpl_buf.sv aks_fv_cpl_order.sv --top aks_fv_cpl_order -G STREAM_COUNT=1 -G SLOT_COUNT=8

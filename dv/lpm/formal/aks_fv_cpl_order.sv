@@ -351,11 +351,10 @@ module aks_fv_cpl_order
   // --------------------------------------------------------------------------
   // Strengthening invariants
   // --------------------------------------------------------------------------
-  // These tie the shadow to the buffer's done bits, RAMs, read stage, output
-  // FIFOs and slices, so that the properties below close by induction.
+  // These tie the shadow to the buffer's done bits, lane records, RAMs, read
+  // stage, output FIFOs and slices, so that the properties below close by
+  // induction.
   localparam int unsigned INVARIANT_COUNT = 10;
-  localparam int unsigned BANK_W = $clog2(BANK_COUNT);
-  localparam int unsigned BANK_DEPTH = SLOT_COUNT / BANK_COUNT;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned META_W = TAG_W + VRF_W;
 
@@ -366,7 +365,7 @@ module aks_fv_cpl_order
     logic [NEXT_HOP_W-1:0] next_hop;
   } outcome_t;
 
-  // Buffer state, gathered per stream and bank
+  // Buffer state, gathered per stream and lane
   logic     [STREAM_COUNT-1:0][$clog2(OUT_DEPTH+1)-1:0] fifo_level;
   logic     [STREAM_COUNT-1:0][                    1:0] fifo_rd_ptr;
   logic     [STREAM_COUNT-1:0][                    1:0] fifo_wr_ptr;
@@ -376,8 +375,9 @@ module aks_fv_cpl_order
   logic     [STREAM_COUNT-1:0]                          slice_ready;
   result_t  [STREAM_COUNT-1:0]                          main_entry;
   result_t  [STREAM_COUNT-1:0]                          skid_entry;
-  outcome_t [  BANK_COUNT-1:0][         BANK_DEPTH-1:0] bank_entry;
-  outcome_t [  BANK_COUNT-1:0]                          bank_rdata;
+  outcome_t [  PORT_COUNT-1:0][         SLOT_COUNT-1:0] lane_entry;
+  outcome_t [  PORT_COUNT-1:0]                          lane_rdata;
+  logic     [  SLOT_COUNT-1:0][             PORT_W-1:0] slot_lane;
   logic     [  SLOT_COUNT-1:0][             META_W-1:0] meta_entry;
   logic     [  SLOT_COUNT-1:0][                    7:0] dest_entry;
 
@@ -395,35 +395,43 @@ module aks_fv_cpl_order
     assign skid_entry[stream]  = u_cpl_buf.g_stream[stream].u_out_slice.skid_q;
   end
 
-  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_tap
-    for (genvar index = 0; index < BANK_DEPTH; index++) begin : g_entry
-      assign bank_entry[bank][index] = u_cpl_buf.g_result_bank[bank].u_ram.g_flops.mem_q[index];
+  for (genvar lane = 0; lane < PORT_COUNT; lane++) begin : g_lane_tap
+    for (genvar index = 0; index < SLOT_COUNT; index++) begin : g_entry
+      assign lane_entry[lane][index] = u_cpl_buf.g_lane_ram[lane].u_ram.g_flops.mem_q[index];
     end
-    assign bank_rdata[bank] = u_cpl_buf.g_result_bank[bank].u_ram.g_flops.rdata_q;
+    assign lane_rdata[lane] = u_cpl_buf.g_lane_ram[lane].u_ram.g_flops.rdata_q;
   end
+
+  assign slot_lane = u_cpl_buf.slot_lane_q;
 
   for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_meta_tap
     assign meta_entry[slot] = u_cpl_buf.u_meta_ram.g_flops.mem_q[slot];
     assign dest_entry[slot] = u_cpl_buf.u_reissue.u_dest_ram.g_flops.mem_q[slot];
   end
 
-  // Re-issue FIFOs: read and write pointers, prefetched head and RAM
-  localparam int unsigned PENDING_W = INDEX_W - BANK_W + GROUP_W;
-  localparam int unsigned PENDING_PTR_W = $clog2(BANK_DEPTH) + 1;
+  // Pending FIFO: pointers, prefetched head and the RAM of each bank, where
+  // place p sits in bank p mod PORT_COUNT
+  localparam int unsigned PENDING_W = INDEX_W + GROUP_W;
+  localparam int unsigned PENDING_DEPTH = SLOT_COUNT / PORT_COUNT;
+  localparam int unsigned PENDING_PTR_W = INDEX_W + 1;
+  localparam int unsigned PENDING_ROW_W = $clog2(PENDING_DEPTH);
 
-  logic [BANK_COUNT-1:0][PENDING_PTR_W-1:0]                pending_wr_ptr;
-  logic [BANK_COUNT-1:0][PENDING_PTR_W-1:0]                pending_rd_ptr;
-  logic [BANK_COUNT-1:0]                                   pending_head_valid;
-  logic [BANK_COUNT-1:0][    PENDING_W-1:0]                pending_head;
-  logic [BANK_COUNT-1:0][   BANK_DEPTH-1:0][PENDING_W-1:0] pending_entry;
+  logic [PENDING_PTR_W-1:0]                                   pending_wr_ptr;
+  logic [PENDING_PTR_W-1:0]                                   pending_rd_ptr;
+  logic                                                       pending_head_valid;
+  logic [    PENDING_W-1:0]                                   pending_head;
+  logic [   PORT_COUNT-1:0][PENDING_ROW_W-1:0]                pending_bank_row;
+  logic [   PORT_COUNT-1:0][PENDING_DEPTH-1:0][PENDING_W-1:0] pending_entry;
 
-  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_pending_tap
-    assign pending_wr_ptr[bank] = u_cpl_buf.u_reissue.g_bank[bank].u_pending.wr_ptr_q;
-    assign pending_rd_ptr[bank] = u_cpl_buf.u_reissue.g_bank[bank].u_pending.rd_ptr_q;
-    assign pending_head_valid[bank] = u_cpl_buf.u_reissue.g_bank[bank].u_pending.head_valid_q;
-    assign pending_head[bank] = u_cpl_buf.u_reissue.g_bank[bank].u_pending.u_ram.g_flops.rdata_q;
-    for (genvar index = 0; index < BANK_DEPTH; index++) begin : g_entry
-      assign pending_entry[bank][index] = u_cpl_buf.u_reissue.g_bank[bank].u_pending.u_ram.g_flops.mem_q[index];
+  assign pending_wr_ptr     = u_cpl_buf.u_reissue.u_pending.wr_ptr_q;
+  assign pending_rd_ptr     = u_cpl_buf.u_reissue.u_pending.rd_ptr_q;
+  assign pending_head_valid = u_cpl_buf.u_reissue.u_pending.head_valid_q;
+  assign pending_head       = u_cpl_buf.u_reissue.u_pending.pop_data_o;
+  assign pending_bank_row   = u_cpl_buf.u_reissue.u_pending.bank_row_q;
+
+  for (genvar bank = 0; bank < PORT_COUNT; bank++) begin : g_pending_tap
+    for (genvar index = 0; index < PENDING_DEPTH; index++) begin : g_entry
+      assign pending_entry[bank][index] = u_cpl_buf.u_reissue.u_pending.g_bank[bank].u_ram.g_flops.mem_q[index];
     end
   end
 
@@ -513,18 +521,17 @@ module aks_fv_cpl_order
       // Read stage: the granted slot's tag and outcome
       if (reading) begin
         serial = release_serial_q[s] + serial_t'(pending);
-        mark = marked(s, serial);
-        head_slot = slot_of(STREAM_W'(s), serial);
+        mark   = marked(s, serial);
         invariant[3] &= (u_cpl_buf.meta_rdata[VRF_W] == mark) &&
-            (u_cpl_buf.read_bank_q == head_slot[BANK_W-1:0]) &&
             (!mark || (track_done_q && outcome_ok(
-            bank_rdata[u_cpl_buf.read_bank_q]
+            lane_rdata[u_cpl_buf.read_lane_q]
         )));
       end
 
-      // Head register only reports a done slot
+      // Head register only reports a done slot, with that slot's lane record
       head_slot = slot_of(STREAM_W'(s), granted);
-      invariant[4] &= !u_cpl_buf.head_ready_q[s] || (u_cpl_buf.done_q[head_slot] && (held != serial_t'(32'(pending) + 32'(reading))));
+      invariant[4] &= !u_cpl_buf.head_ready_q[s] || (u_cpl_buf.done_q[head_slot] && (held != serial_t'(32'(pending) + 32'(reading))) &&
+          (u_cpl_buf.head_lane_q[s] == slot_lane[head_slot]));
 
       // Waiting: the oldest undelivered result moves one stage per ready
       // cycle, after at most one lost stream arbitration at the ring head
@@ -566,52 +573,73 @@ module aks_fv_cpl_order
     end
 
     // Group reads: every slot waiting for one is held exactly once in the
-    // re-issue FIFOs, fetch stage or request register, with its own marks
-    for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      invariant[7] &= (32'(PENDING_PTR_W'(pending_wr_ptr[bank] - pending_rd_ptr[bank])) +
-            32'(pending_head_valid[bank])) <= BANK_DEPTH;
-    end
-    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      int unsigned                 held_count;
-      logic                        waiting;
-      logic                        slot_marked;
-      logic        [PENDING_W-1:0] item;
-      logic        [          7:0] dest;
-      int unsigned                 bank;
-      int unsigned                 unread;
-      bank        = slot % BANK_COUNT;
-      waiting     = (state_q[slot] == SLOT_GROUP) && !sent_q[slot];
-      slot_marked = track_live_q && (index_t'(slot) == track_slot);
-      held_count  = 0;
-      if (pending_head_valid[bank] && (32'(pending_head[bank][PENDING_W-1:GROUP_W]) == slot / BANK_COUNT)) begin
-        held_count++;
-        invariant[8] &= (pending_head[bank][0] == slot_marked);
+    // pending FIFO, fetch stage or request register, with its own marks, and
+    // the FIFO holds as many entries as slots wait there
+    begin : pending_check
+      int unsigned                                 unread;
+      int unsigned                                 waiting_count;
+      logic        [SLOT_COUNT-1:0]                place_held;
+      logic        [SLOT_COUNT-1:0][PENDING_W-1:0] place_item;
+      unread = 32'(PENDING_PTR_W'(pending_wr_ptr - pending_rd_ptr));
+      waiting_count = 0;
+      for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+        waiting_count += 32'((state_q[slot] == SLOT_GROUP) && !sent_q[slot]);
       end
-      unread = 32'(PENDING_PTR_W'(pending_wr_ptr[bank] - pending_rd_ptr[bank]));
-      for (int index = 0; index < BANK_DEPTH; index++) begin
-        item = pending_entry[bank][(32'(pending_rd_ptr[bank])+index)%BANK_DEPTH];
-        if ((index < unread) && (32'(item[PENDING_W-1:GROUP_W]) == slot / BANK_COUNT)) begin
+      invariant[7] &= (unread + 32'(pending_head_valid) <= SLOT_COUNT) &&
+          (unread + 32'(pending_head_valid) + 32'(u_cpl_buf.u_reissue.fetch_valid_q) +
+           32'(u_cpl_buf.u_reissue.grp_valid_q) == waiting_count);
+
+      // Each bank writes the row of its next place from the write pointer on
+      for (int bank = 0; bank < PORT_COUNT; bank++) begin
+        logic [PORT_W-1:0] bank_offset;
+        bank_offset = PORT_W'(bank) - PORT_W'(pending_wr_ptr);
+        invariant[7] &= (pending_bank_row[bank] ==
+                         PENDING_ROW_W'((pending_wr_ptr + PENDING_PTR_W'(bank_offset)) >> PORT_W));
+      end
+
+      // Places from the read pointer on are unread, each with its own marks
+      for (int place = 0; place < SLOT_COUNT; place++) begin
+        place_item[place] = pending_entry[place%PORT_COUNT][place/PORT_COUNT];
+        place_held[place] = 32'(index_t'(index_t'(place) - index_t'(pending_rd_ptr))) < unread;
+        invariant[8] &= !place_held[place] || (place_item[place][0] ==
+            (track_live_q && (index_t'(place_item[place][PENDING_W-1:GROUP_W]) == track_slot)));
+      end
+
+      for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+        int unsigned       held_count;
+        logic              waiting;
+        logic              slot_marked;
+        logic        [7:0] dest;
+        waiting     = (state_q[slot] == SLOT_GROUP) && !sent_q[slot];
+        slot_marked = track_live_q && (index_t'(slot) == track_slot);
+        held_count  = 0;
+        if (pending_head_valid && (32'(pending_head[PENDING_W-1:GROUP_W]) == slot)) begin
           held_count++;
-          invariant[8] &= (item[0] == slot_marked);
+          invariant[8] &= (pending_head[0] == slot_marked);
+        end
+        for (int place = 0; place < SLOT_COUNT; place++) begin
+          if (place_held[place] && (32'(place_item[place][PENDING_W-1:GROUP_W]) == slot)) begin
+            held_count++;
+          end
+        end
+        if (u_cpl_buf.u_reissue.fetch_valid_q && (32'(u_cpl_buf.u_reissue.fetch_slot_q) == slot)) begin
+          held_count++;
+          dest = u_cpl_buf.u_reissue.u_dest_ram.g_flops.rdata_q;
+          invariant[8] &= (u_cpl_buf.u_reissue.fetch_group_q[0] == slot_marked) &&
+                (dest[0] == slot_marked) && (dest[LANE_W] == slot_marked);
+        end
+        if (u_cpl_buf.u_reissue.grp_valid_q && (32'(u_cpl_buf.u_reissue.grp_req_q.slot) == slot)) begin
+          held_count++;
+          invariant[8] &= (u_cpl_buf.u_reissue.grp_req_q.beat[8-LANE_W] == slot_marked) &&
+                (u_cpl_buf.u_reissue.grp_req_q.beat[0] == slot_marked) &&
+                (u_cpl_buf.u_reissue.grp_req_q.lane[0] == slot_marked);
+        end
+        invariant[7] &= (held_count == 32'(waiting)) && ((state_q[slot] != SLOT_FIRST) || !sent_q[slot]);
+        if (state_q[slot] != SLOT_FREE) begin
+          invariant[8] &= (dest_entry[slot][0] == slot_marked) && (dest_entry[slot][LANE_W] == slot_marked);
         end
       end
-      if (u_cpl_buf.u_reissue.fetch_valid_q && (32'(u_cpl_buf.u_reissue.fetch_slot_q) == slot)) begin
-        held_count++;
-        dest = u_cpl_buf.u_reissue.u_dest_ram.g_flops.rdata_q;
-        invariant[8] &= (u_cpl_buf.u_reissue.fetch_group_q[0] == slot_marked) &&
-              (dest[0] == slot_marked) && (dest[LANE_W] == slot_marked);
-      end
-      if (u_cpl_buf.u_reissue.grp_valid_q && (32'(u_cpl_buf.u_reissue.grp_req_q.slot) == slot)) begin
-        held_count++;
-        invariant[8] &= (u_cpl_buf.u_reissue.grp_req_q.beat[8-LANE_W] == slot_marked) &&
-              (u_cpl_buf.u_reissue.grp_req_q.beat[0] == slot_marked) &&
-              (u_cpl_buf.u_reissue.grp_req_q.lane[0] == slot_marked);
-      end
-      invariant[7] &= (held_count == 32'(waiting)) && ((state_q[slot] != SLOT_FIRST) || !sent_q[slot]);
-      if (state_q[slot] != SLOT_FREE) begin
-        invariant[8] &= (dest_entry[slot][0] == slot_marked) && (dest_entry[slot][LANE_W] == slot_marked);
-      end
-    end
+    end : pending_check
     invariant[7] &= !u_cpl_buf.u_reissue.grp_valid_q ||
           (32'(u_cpl_buf.u_reissue.grp_req_q.slot) < SLOT_COUNT);
 
@@ -623,7 +651,7 @@ module aks_fv_cpl_order
     held = serial_t'(alloc_serial_q[stream] - release_serial_q[stream]);
     offset = serial_t'(track_serial_q - release_serial_q[stream]);
     granted = release_serial_q[stream] + serial_t'(pending) + serial_t'(reading);
-    outcome = bank_entry[track_slot[BANK_W-1:0]][track_slot[INDEX_W-1:BANK_W]];
+    outcome = lane_entry[slot_lane[track_slot]][track_slot];
     invariant[9] &= (track_live_q == (offset < held));
     invariant[9] &= !track_live_q || (track_done_q == (state_q[track_slot] == SLOT_DONE));
     invariant[9] &= !track_live_q || !track_done_q || (32'(offset) < 32'(pending) + 32'(reading)) ||
