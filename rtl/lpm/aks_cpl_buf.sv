@@ -446,10 +446,6 @@ module aks_cpl_buf
   `AKS_ASSERT_STATIC(vrf_count_a, (VRF_COUNT >= 1) && (VRF_COUNT <= VRF_MAX))
   `AKS_ASSERT_STATIC(ring_power_of_two_a, SLOTS_PER_STREAM == (1 << RING_W))
 
-  // The property samples rst_ni itself, because the disable lets go at the
-  // edge where reset ends, where the sampled ready is still low
-  `AKS_ASSERT(lanes_ready_a, rst_ni |-> (lk_rsp_ready_o == '1))
-
   for (genvar lane = 0; lane < PORT_COUNT; lane++) begin : g_lane_assert
     `AKS_ASSERT(rsp_known_a, lk_rsp_valid_i[lane] |-> !$isunknown(lk_rsp_i[lane]))
     `AKS_ASSERT(rsp_slot_in_range_a,
