@@ -232,15 +232,17 @@ entries of 26 bits, so it never overflows. Place p is held in RAM p mod 4 of
 four 256 x 26 RAMs. The pushes of one cycle take consecutive places in lane
 order, so each RAM takes at most one write per cycle, and each RAM counts
 its own write row. The head is prefetched into the read register of its
-RAM, and only entries written at an earlier edge are read. The re-issue path (aks_cb_reissue) pops one entry per cycle
-in the order of arrival, reads the slot's dest[7:0] from a 1,024 x 8 RAM,
-and registers the group request with its port before it is offered on the
-grp link.
+RAM, and only entries written at an earlier edge are read. The re-issue path
+(aks_cb_reissue) pops one entry per cycle in the order of arrival, reads the
+slot's dest[7:0] from a 1,024 x 8 RAM, and registers the group request with
+its port before it is offered on the grp link.
 
 Each stream has a head pointer, a registered head-ready bit and a
 registered head lane. When a release is granted, both are reloaded from the
 done bit and the lane record of the slot after the head, so a stream can
-release in consecutive cycles. A round-robin arbiter grants one release per
+release in consecutive cycles. The lane records have no reset, so the head
+lane loads only from a slot whose done bit is set, and no X reaches the lane
+RAMs' read enables. A round-robin arbiter grants one release per
 cycle among streams whose head is ready and whose output FIFO has room. The
 grant reads the slot's tag and VRF (1,024 x 20 RAM) and the outcome from the
 lane RAM that the head lane names. In the next cycle an invalid entry is
@@ -1094,7 +1096,7 @@ pass unless stated:
 * make ci as a whole, through the continuous-integration entry on a clean
   clone, with the new tests lookup_behind_updates (L + 12 with one to eight
   update beats ahead), axil_reset_split and lookup_behind_lookups in both
-  builds. lookup_behind_lookups fails, as listed in dv/lpm/known_issues.txt.
+  builds. lookup_behind_lookups failed on this RTL.
 * make synth, and the layout, the equivalence check of each routed netlist,
   static_group and reset from X on each synthesized netlist (the targets of
   make pnr), and make equiv-synth, for both tops at full size.
@@ -1109,3 +1111,32 @@ The following were not run or not checked on this RTL:
 * A lookup whose beat contends with other lookup beats for its
   completion-buffer bank can miss the lookup latency target (design review
   rows 29 to 31), and no design change for it is made.
+
+12.5 Release 1.3
+----------------
+
+Release 1.3 is the RTL that the BUILD register reports as version 0x0103.
+It replaces the four result banks of the completion buffer, each of which
+took one lane per cycle, by a result RAM per lane with a lane record per
+slot, and the four re-issue FIFOs by one group-pending FIFO that takes a
+push from every lane in a cycle (section 2.3). No lookup beat waits for
+another, so an unblocked direct-entry lookup takes L + 12, or L + 13 in
+aks_lpm_vrf. Each top has 12 more register-file macros. The change was
+reviewed as recorded in the Aksu-LPM Design Review, section 7. The following
+were run on this RTL, each to a pass:
+
+* make ci as a whole, through the continuous-integration entry on a clean
+  clone, with the new test lookup_bank_burst (L + 12 in both builds, which
+  failed on release 1.2 at up to L + 23) and lookup_behind_lookups, which
+  holds its unblocked lookups to L + 16 and reports its blocked ones.
+* make synth, and the layout, the equivalence check of each routed netlist,
+  static_group and reset from X on each synthesized netlist (the targets of
+  make pnr), and make equiv-synth, for both tops at full size.
+* The completion-order proofs at 8 slots for one and two streams in make
+  formal, over the lane RAMs and the group-pending FIFO.
+
+The following were not run on this RTL:
+
+* make exhaustion-full and make model. The models do not describe the
+  completion buffer's storage.
+* Gate-level simulation of the routed netlists, as for release 1.0.

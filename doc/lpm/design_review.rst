@@ -308,17 +308,17 @@ No.  Failing case                                    Severity         Fix       
      performed with the data of the write before
      it, and commands install routes built from
      shifted registers with status OK.
-29   Lookup K, the oldest of its stream in flight,   Target missed    None yet. Bank conflicts could be removed by  lookup_bank_burst, both builds, which
-     is answered on port 0 at L = 97, just behind K                   a result RAM per lane with a lane record per  fails and is listed in
-     + 4, K + 8 and K + 12 of its completion-buffer                   slot. Section 2.4 lists the sources of        dv/lpm/known_issues.txt
-     bank, while ports 1 to 3 each answer one beat                    delay.
-     of that bank from later keys in each of the
-     five cycles ending with K's answer. Each bank
-     took one lane per cycle by round robin, and a
-     lane that lost held the lookup beats behind
-     it, so K + 4, K + 8, K + 12 and K each lost up
+29   Lookup K, the oldest of its stream in flight,   Target missed    Release 1.3 gives each lane its own result    lookup_bank_burst (L + 12 in every case,
+     is answered on port 0 at L = 97, just behind K                   RAM of 1,024 x 32 with a lane record per      both builds, which failed before the
+     + 4, K + 8 and K + 12 of its completion-buffer                   slot, and replaces the four re-issue FIFOs    fix) and lookup_behind_lookups, and
+     bank, while ports 1 to 3 each answer one beat                    by one group-pending FIFO that takes a push   rready_high_a of aks_lpm
+     of that bank from later keys in each of the                      from every lane in a cycle, so the
+     five cycles ending with K's answer. Each bank                    completion buffer takes every lane in every
+     took one lane per cycle by round robin, and a                    cycle and no lookup beat waits for another
+     lane that lost held the lookup beats behind                      (microarchitecture, section 2.3). K takes L
+     it, so K + 4, K + 8, K + 12 and K each lost up                   + 12.
      to three cycles. K is unblocked, and its
-     result is valid at L + 23 (L + 14, 17 and 20
+     result was valid at L + 23 (L + 14, 17 and 20
      with none, one and two beats ahead on its
      port).
 30   Sixteen earlier direct lookups of K's stream    Specification    Section 10 of the Interface Specification     lookup_behind_lookups (earlier keys on
@@ -351,3 +351,60 @@ like any other lookup beat. Read errors return their write-queue places,
 and every new stage is reset with the block. The modify-stage order and the
 path of responses of e are unchanged, so the update latency bound stays at
 63 cycles. The uncontended lookup pipeline recounts to L + 12.
+
+7 Lane Result Store
+===================
+
+Release 1.3 replaced the four result banks of the completion buffer by a
+result RAM per lane and the re-issue FIFOs by one group-pending FIFO
+(Aksu-LPM Microarchitecture, section 2.3). The change was reviewed against
+the requirements, section 10 of the Interface Specification as corrected and
+the microarchitecture by reading the changed RTL and working concrete cases
+through it, and the unit testbench and the lookup latency tests were run.
+The faults found are listed in the table below.
+
+===  ==============================================  ===============  ============================================  ========================================
+No.  Failing case                                    Severity         Fix                                           Covered by
+===  ==============================================  ===============  ============================================  ========================================
+32   The lane records are flops without reset. Out   Robustness       The head lane register loads only from a      head_lane_known_a in every top-level
+     of reset, and whenever the head slot is not                      slot whose done bit is set, so it only ever   test, and the reset from X on each
+     done, the head lane register reloads from a                      holds a written record.                       synthesized netlist
+     record that was never written, and the lane
+     RAMs' read enables decode it. In RTL the
+     enables stay low because the release grant is
+     low, but in a netlist simulated from X the
+     decode can stay unknown at a macro's read
+     enable.
+33   ARREADY of port P is held low until its group   Performance      None. No target covers group lookups, and     Not covered
+     queue of four entries is full. The single                        while the memory holds ARREADY high the
+     group request register of the re-issue path                      queue drains at one read per cycle, so
+     then holds the next group read, and every                        throughput is unaffected. The register
+     later group read of the other three ports and                    existed before release 1.3.
+     of both streams waits behind it.
+34   An older key waits in the two-entry input       Inconsistent     None yet. Section 10 could also require that  Not covered
+     register of the intake, because its port's      text             the key takes its slot in the cycle after
+     first-level queue is full or a credit is                         its handshake.
+     missing, and the next key, for another port,
+     waits behind it. If the older key's read is
+     short, the later lookup meets every condition
+     of section 10 of the Interface Specification,
+     yet its latency includes the wait at the
+     intake.
+===  ==============================================  ===============  ============================================  ========================================
+
+The following were worked and hold. With the lane ready equal to the reset,
+the lane slices and the lookup response registers never hold a beat, the R
+slice never fills and RREADY is high from the second cycle after reset, so a
+lookup beat takes a fixed path of L + 12, and aks_lpm_vrf adds at most one
+cycle at each of the intake and release arbiters. The done bit and the lane
+record of a slot are written at the same edge, and the head-ready bit and
+the head lane are reloaded together, so they never disagree. A done bit set
+in the cycle of a release grant is picked up in the next cycle. A slot
+reused in the ring has its record rewritten before its done bit can rise,
+and two lanes never finish one slot in a cycle (asserted). In the
+group-pending FIFO the ranks of one cycle's pushes map to distinct RAMs, the
+row counters wrap correctly at 256 places per RAM, an entry is read only from
+the edge after its write, the head is never in the RAM being fetched, and
+the occupancy is at most the 1,024 slots. In aks_lpm_vrf one release per
+cycle is shared by the two streams, and backpressure on one stream does not
+hold the other.

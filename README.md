@@ -93,7 +93,7 @@ that overlapped it.
                    v                                                |
            +---------------+    slot alloc     +--------------------+--+
            |  key intake   |------------------>|   completion buffer   |
-           | credit, slots |<------------------| banks, group re-issue |
+           | credit, slots |<------------------| lane RAMs, re-issue   |
            +-------+-------+   credit return   | in-order release      |
                    | first-level reads         +----+-------------^----+
                    v                     group reads |             | lookup responses
@@ -132,21 +132,21 @@ Software sees the block through the register header
 
 ### Release
 
-Aksu-LPM is at release 1.2; the BUILD register reads version 0x0102. Each
-read port passes update beats into a FIFO of their own and lookup beats into
-a response register of their own, so update beats never delay a lookup, and
-the control port takes the AW and W of a write in one cycle, so a reset of
+Aksu-LPM is at release 1.3; the BUILD register reads version 0x0103. The
+completion buffer keeps a result RAM per lookup lane and takes every lane in
+every cycle, so lookup beats never wait for each other, and each read port
+passes update beats into a FIFO of their own and lookup beats into a
+response register of their own, so update beats never delay a lookup. The
+control port takes the AW and W of a write in one cycle, so a reset of
 the block between them can no longer shift later writes. The reads of e have
 their own queue, AXI IDs and response FIFO at each read port, and fill
 writes are ordered by when each command's read of e was answered, so the
 worked update latency bound is within the target under the conditions of the
-interface specification, section 10. A lookup that contends with other
-lookups for a completion-buffer bank can miss the lookup latency target
-(lookup_bank_burst, below and in the known issues). Both tops were
+interface specification, section 10. Both tops were
 synthesized, placed and routed whole at full size by the targets of
 `make pnr` on the released RTL, and their figures are in the measured
 results below. What was run for the release and what was not is listed in
-doc/lpm/design.rst, section 12.4.
+doc/lpm/design.rst, section 12.5.
 
 ### Features
 
@@ -179,26 +179,26 @@ make target that measured each.
 | Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 12 | `make test` (latency) |
 | The same, behind an update beat of its port while three update lanes hold responses of e | 16 | 12 | `make test` (lookup_latency_urgent) |
 | The same, behind one to eight update beats of its port, single / vrf | 16 | 12 / 12 | `make test` (lookup_behind_updates) |
-| The same, behind later keys of its completion-buffer bank answered just ahead of it, k = 0 to 3 on its port and one beat of the bank per cycle on each other port, worst, single / vrf | 16 | 23 / 23, missed | `make test` (lookup_bank_burst) |
-| The same, with later keys of its bank answered on the other ports in the same cycles and none ahead on its port, single / vrf | 16 | 15 / 16 | `make test` (lookup_behind_lookups) |
+| The same, behind later keys of its completion-buffer bank answered just ahead of it, k = 0 to 3 on its port and one beat of the bank per cycle on each other port, worst, single / vrf | 16 | 12 / 12 | `make test` (lookup_bank_burst) |
+| The same, with later keys of its bank answered on the other ports in the same cycles and none ahead on its port, single / vrf | 16 | 12 / 13 | `make test` (lookup_behind_lookups) |
 | A direct-entry lookup blocked by earlier keys of its stream answered just before it, on its port or the others, whose results leave ahead of its own, worst, single / vrf | none (blocked) | L + 69 / L + 130 | `make test` (lookup_behind_lookups) |
 | Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 29 to 30 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
 | The same, two and four group-creating adds pushed back to back, single / vrf | 64 | 29 / 29 | `make test` (update_fill_overlap) |
 | The same, four group-creating adds whose fills start in one cycle, single / vrf | 64 | 53 / 53 | `make test` (update_fill_aligned) |
 | The same, beside range updates of the other three contexts whose every read changes its beat, single / vrf | 64 | 35 / 35 | `make test` (update_fill_contention) |
-| The same, responses of e held behind lookup beats of one completion-buffer bank while three other adds fill, single / vrf | 64 | 53 / 53 | `make test` (update_bound_fill) |
+| The same, responses of e answered beside lookup beats of one completion-buffer bank while three other adds fill, single / vrf | 64 | 53 / 53 | `make test` (update_bound_fill) |
 | The same, read of e on a port whose lookup queues are busy while the other contexts' reads wait there, single / vrf | 64 | 30 / 30 to 31 | `make test` (update_bound_reads) |
-| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +412.8 / +396.8 ps | `make synth` |
-| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1305.4 / +1938.8 ps | `make pnr` |
-| The same, vrf | 0 ps | +1175.5 / +1828.3 ps | `make pnr` |
-| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +59.6 / +17.8 ps | `make pnr` |
-| The same, vrf | 0 ps | +60.7 / +18.0 ps | `make pnr` |
+| Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +275.1 / +87.6 ps | `make synth` |
+| Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1241.8 / +1842.4 ps | `make pnr` |
+| The same, vrf | 0 ps | +1293.1 / +1933.7 ps | `make pnr` |
+| Worst hold slack after routing, slow (WC) / fast (BC) corner, single | 0 ps | +57.2 / +20.4 ps | `make pnr` |
+| The same, vrf | 0 ps | +54.6 / +17.1 ps | `make pnr` |
 | Unrouted nets and router DRC violations, single / vrf | 0 | 0 and 0 / 0 and 0 | `make pnr` |
-| Standard cells after routing, single / vrf | | 286,294 / 297,066 | `make pnr` |
-| Standard-cell area, single / vrf | | 39,370 / 40,945 µm² | `make pnr` |
-| Macros, each top | | 14 (6,445 µm²) | `make pnr` |
-| Core utilization, single / vrf | | 49.1% / 49.3% | `make pnr` |
-| Routed wire length, single / vrf | | 1.53 m / 1.56 m | `make pnr` |
+| Standard cells after routing, single / vrf | | 295,278 / 307,758 | `make pnr` |
+| Standard-cell area, single / vrf | | 40,904 / 42,488 µm² | `make pnr` |
+| Macros, each top | | 26 (9,815 µm²) | `make pnr` |
+| Core utilization, single / vrf | | 48.7% / 49.0% | `make pnr` |
+| Routed wire length, single / vrf | | 1.77 m / 1.76 m | `make pnr` |
 | Routed netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make pnr` |
 | Synthesized netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make equiv-synth` |
 | static_group and reset from X on the synthesized netlist, single / vrf | pass | pass / pass | `make pnr` |
@@ -210,15 +210,14 @@ memory latencies in its worst case, three other adds filling ahead of an
 add whose response of e and theirs showed RVALID together (doc/lpm/design.rst,
 section 4.5).
 
-The lookup latency target is missed where lookup beats contend for one
-completion-buffer bank. Each bank takes one beat per cycle, round robin over
-the four ports, and a port whose beat loses holds the lookups behind it, so
-each contended lookup beat ahead of a lookup on its port adds up to three
-cycles. This is listed as a missed target (doc/lpm/design_review.rst, rows
-29 and 31). A lookup whose earlier keys of its stream are answered just
-before it is blocked as the interface specification, section 10, defines it,
-because their results leave ahead of its own, one per cycle, so the target
-does not apply to it (row 30).
+The completion buffer takes a lookup beat from every lane in every cycle, so
+an unblocked direct-entry lookup takes L + 12 whatever lookup or update
+beats are ahead of it, and L + 13 in aks_lpm_vrf, where the other stream can
+take one turn at the intake or release arbiter. A lookup whose earlier keys
+of its stream are answered just before it is blocked as the interface
+specification, section 10, defines it, because their results leave ahead of
+its own, one per cycle, so the target does not apply to it
+(doc/lpm/design_review.rst, row 30).
 
 ### Known issues
 
