@@ -41,10 +41,9 @@ The test command is:
 make ci
 ```
 
-It took 29 minutes for the three blocks on an 8-core machine in its last
-timed run (.ci/run from a clean clone, 382 tests, with nothing else
-running), and 40 minutes while the layouts of all four tops ran beside it;
-it has not been timed on fewer cores. It runs these targets, each of which fails the run when a check of
+It took 26 minutes for the three blocks on an 8-core machine in its last
+timed run (.ci/run from a clean clone, 385 tests, with nothing else
+running); it has not been timed on fewer cores. It runs these targets, each of which fails the run when a check of
 any block fails or cannot run. Each target runs the target of the same name of every
 block (`make lint-lpm`, `make test-lpm` and so on run one block alone).
 
@@ -202,7 +201,7 @@ make target that measured each.
 | Routed netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make pnr` |
 | Synthesized netlist equal to the RTL, single / vrf | proof | equivalent / equivalent | `make equiv-synth` |
 | static_group and reset from X on the synthesized netlist, single / vrf | pass | pass / pass | `make pnr` |
-| Line / branch coverage of the RTL | 90% | 98.9% / 96.8% | `make coverage` |
+| Line / branch coverage of the RTL | 90% | 98.9% / 96.5% | `make coverage` |
 | Mutants killed, of 30 | 28, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 The design's worked bound on the update latency is 63 cycles beyond the
