@@ -595,9 +595,10 @@ update_fill_aligned     Four adds whose reads of e are answered in one cycle   5
 update_fill_overlap     Two and four adds back to back at latency 100          29
 update_fill_contention  Three range adds beside each add, their group reads    35
                         answered around the read of e
-update_bound_fill       Lookup beats of one bank on all four ports ahead of    53
-                        the response of e of one add or of all four, and the
-                        other adds' reads of e answered 1 to 24 cycles later
+update_bound_fill       Lookup beats of keys whose slots agree in bits [1:0]   53
+                        on all four ports ahead of the response of e of one
+                        add or of all four, and the other adds' reads of e
+                        answered 1 to 24 cycles later
 update_bound_reads      Lookups on both lookup queues of the port of e, and    30 to 31
                         three contexts' group reads waiting there
 ======================  =====================================================  ========

@@ -9,7 +9,7 @@ The table below lists the blocks.
 
 | Block    | Function                                                                      | Status         |
 |----------|-------------------------------------------------------------------------------|----------------|
-| Aksu-LPM | IPv4 longest-prefix match at one lookup per clock, with hitless route updates | Release 1.2    |
+| Aksu-LPM | IPv4 longest-prefix match at one lookup per clock, with hitless route updates | Release 1.3    |
 | Aksu-ACL | Multi-field ACL classifier with hitless rule update                           | Release 1.1    |
 | Aksu-ECMP | Weighted ECMP resolver with consistent hashing and hitless member changes    | Release 1.1    |
 
@@ -178,14 +178,14 @@ make target that measured each.
 | Unblocked direct-entry lookup, cycles beyond its memory latency | 16 | 12 | `make test` (latency) |
 | The same, behind an update beat of its port while three update lanes hold responses of e | 16 | 12 | `make test` (lookup_latency_urgent) |
 | The same, behind one to eight update beats of its port, single / vrf | 16 | 12 / 12 | `make test` (lookup_behind_updates) |
-| The same, behind later keys of its completion-buffer bank answered just ahead of it, k = 0 to 3 on its port and one beat of the bank per cycle on each other port, worst, single / vrf | 16 | 12 / 12 | `make test` (lookup_bank_burst) |
-| The same, with later keys of its bank answered on the other ports in the same cycles and none ahead on its port, single / vrf | 16 | 12 / 13 | `make test` (lookup_behind_lookups) |
+| The same, behind later keys whose slots agree with its own in bits [1:0] answered just ahead of it, k = 0 to 3 on its port and one such key per cycle on each other port, worst, single / vrf | 16 | 12 / 12 | `make test` (lookup_bank_burst) |
+| The same, with later keys whose slots agree with its own in bits [1:0] answered on the other ports in the same cycles and none ahead on its port, single / vrf | 16 | 12 / 13 | `make test` (lookup_behind_lookups) |
 | A direct-entry lookup blocked by earlier keys of its stream answered just before it, on its port or the others, whose results leave ahead of its own, worst, single / vrf | none (blocked) | L + 69 / L + 130 | `make test` (lookup_behind_lookups) |
 | Group-creating add, cycles beyond read of e + slowest fill + pointer write | 64 | 29 to 30 | `make test` (update_latency_40, update_latency_250, update_throughput, update_throughput_one) |
 | The same, two and four group-creating adds pushed back to back, single / vrf | 64 | 29 / 29 | `make test` (update_fill_overlap) |
 | The same, four group-creating adds whose fills start in one cycle, single / vrf | 64 | 53 / 53 | `make test` (update_fill_aligned) |
 | The same, beside range updates of the other three contexts whose every read changes its beat, single / vrf | 64 | 35 / 35 | `make test` (update_fill_contention) |
-| The same, responses of e answered beside lookup beats of one completion-buffer bank while three other adds fill, single / vrf | 64 | 53 / 53 | `make test` (update_bound_fill) |
+| The same, responses of e answered beside lookup beats of keys whose slots agree in bits [1:0] while three other adds fill, single / vrf | 64 | 53 / 53 | `make test` (update_bound_fill) |
 | The same, read of e on a port whose lookup queues are busy while the other contexts' reads wait there, single / vrf | 64 | 30 / 30 to 31 | `make test` (update_bound_reads) |
 | Worst setup slack at 3.125 ns, slow corner, the synthesis tool's layout estimate, single / vrf | 0 ps | +275.1 / +87.6 ps | `make synth` |
 | Worst setup slack at 3.125 ns after routing, slow (WC) / fast (BC) corner, single | 0 ps | +1241.8 / +1842.4 ps | `make pnr` |
