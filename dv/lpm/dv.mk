@@ -47,6 +47,7 @@ LPM_UPDATE_TESTS := \
   single:lookup_behind_updates:158:sim \
   single:lookup_behind_lookups:160:sim \
   single:lookup_bank_burst:161:sim \
+  single:update_visit_error:163:sim \
   single:update_group_queue_full:148:sim \
   single:update_random:119:sim \
   single:update_model_u1:120:sim \
@@ -85,6 +86,7 @@ LPM_UPDATE_TESTS := \
   vrf:lookup_behind_updates:258:sim \
   vrf:lookup_behind_lookups:260:sim \
   vrf:lookup_bank_burst:261:sim \
+  vrf:update_visit_error:263:sim \
   vrf:update_group_queue_full:248:sim \
   vrf:update_random:219:sim \
   vrf:update_model_u1:220:sim \

@@ -1737,6 +1737,190 @@
   endtask
 
   // ==========================================================================
+  // Short commands after a short command that failed on a group read
+  // ==========================================================================
+  // Each group here is made by a /30 at .252 of its /24, so beats 0 to 30
+  // hold base entries alone and beat 31 holds four. A short command over the
+  // /24 changes entries in all 32 beats, and a beat that it skips keeps its
+  // old result.
+  int unsigned update_visit_pairs;
+  int unsigned update_visit_failed[CONTEXT_COUNT];
+
+  // Two such groups in a /23, under a /16 route for an even index and under none for an odd one
+  function automatic logic [31:0] update_visit_pair(int unsigned index);
+    return ip(10, index % 2 == 0 ? 80 : 90, 2 * (index / 2), 0);
+  endfunction
+
+  task automatic update_visit_make_group(logic [3:0] vrf, logic [31:0] slash24);
+    update_add(vrf, {slash24[31:8], 8'd252}, 30);
+  endtask
+
+  // Context that ran a command, from the AWID of its first write to a watched beat
+  function automatic int update_visit_context(longint unsigned beat);
+    if (!u_update_monitor.watched_writes.exists(beat)) return -1;
+    return int'(u_update_monitor.watched_writes[beat][0].id);
+  endfunction
+
+  // A short command over the /22 of round `round` fails on the read of beat
+  // `error_beat` of its group. It is pushed back to back with `ahead` short
+  // commands before it and `behind` after it. Then `follow_count` short
+  // commands go back to back, and the failed command is sent again. Every
+  // other command covers a pair of groups of its own, and both are swept.
+  task automatic update_visit_round(logic [3:0] vrf, int unsigned round, int unsigned error_beat, int unsigned ahead,
+                                    int unsigned behind, int unsigned follow_count, bit fail_delete, bit follow_delete);
+    logic            [31:0] prefix;
+    logic            [23:0] next_hop;
+    logic            [31:0] pairs      [$];
+    longint unsigned        watched    [$];
+    int                     group;
+    longint unsigned        error_read;
+    longint unsigned        entry_beat;
+    int                     failed_on;
+    int                     ran_on;
+    bit                     followed;
+    string                  contexts;
+
+    // Groups of the round
+    prefix = ip(10, 70, 4 * round, 0);
+    if (fail_delete) update_add(vrf, prefix, 22);
+    update_visit_make_group(vrf, prefix);
+    for (int index = 0; index < ahead + behind + follow_count; index++) begin
+      pairs.push_back(update_visit_pair(update_visit_pairs++));
+      if (follow_delete && index >= ahead + behind) update_add(vrf, pairs[index], 23);
+      update_visit_make_group(vrf, pairs[index]);
+      update_visit_make_group(vrf, pairs[index] + 32'h100);
+    end
+    u_host.wait_commands();
+    group = update_group_of(vrf, prefix);
+    foreach (pairs[index]) begin
+      if (update_group_of(vrf, pairs[index]) < 0 || update_group_of(vrf, pairs[index] + 32'h100) < 0) group = -1;
+    end
+    if (group < 0) begin
+      tb_error($sformatf("round %0d: a /30 add left its /24 without a group", round));
+      return;
+    end
+
+    // Error armed; lookups keep off the /22 until it is recovered
+    update_avoid_range(vrf, prefix, 22);
+    update_drain();
+    error_read = update_group_beat(group, 8'(8 * error_beat));
+    entry_beat = update_table_beat(vrf, prefix);
+    mem_read_error_beat[error_read] = AXI_RESP_SLVERR;
+    u_update_monitor.watch(error_read);
+    u_update_monitor.watch(entry_beat);
+    foreach (pairs[index]) begin
+      watched.push_back(update_group_beat(update_group_of(vrf, pairs[index]), 8'd255));
+      u_update_monitor.watch(watched[index]);
+    end
+
+    // Failing command among its neighbours
+    for (int index = 0; index < ahead; index++) update_add(vrf, pairs[index], 23);
+    next_hop = update_next_hop();
+    update_allow_next(code_bit(ST_MEMORY_ERROR));
+    if (fail_delete) update_delete(vrf, prefix, 22);
+    else update_add(vrf, prefix, 22, next_hop);
+    for (int index = ahead; index < ahead + behind; index++) update_add(vrf, pairs[index], 23);
+    u_host.wait_commands();
+    if (u_update_monitor.reads_of(error_read) == 0) begin
+      tb_error($sformatf("round %0d: the failing command never read group beat %0d", round, error_beat));
+    end
+    failed_on = update_visit_context(entry_beat);
+    mem_read_error_beat.delete(error_read);
+    u_update_monitor.unwatch(error_read);
+    u_update_monitor.unwatch(entry_beat);
+    update_check_groups($sformatf("round %0d, after the failed command", round));
+
+    // Later commands
+    for (int index = ahead + behind; index < pairs.size(); index++) begin
+      if (follow_delete) update_delete(vrf, pairs[index], 23);
+      else update_add(vrf, pairs[index], 23);
+    end
+    u_host.wait_commands();
+
+    // A later command must have run in the failed command's context
+    followed = 0;
+    contexts = "";
+    foreach (pairs[index]) begin
+      ran_on = update_visit_context(watched[index]);
+      u_update_monitor.unwatch(watched[index]);
+      if (ran_on < 0) tb_error($sformatf("round %0d: command %0d of the pairs never wrote its beat 31", round, index));
+      if (index >= ahead && ran_on == failed_on) followed = 1;
+      contexts = {contexts, $sformatf(" %0d", ran_on)};
+    end
+    if (failed_on < 0) begin
+      tb_error($sformatf("round %0d: the failed command never wrote its first-level beat", round));
+    end else begin
+      update_visit_failed[failed_on]++;
+      if (!followed) begin
+        tb_error($sformatf("round %0d: no later command ran in context %0d, where the command failed", round, failed_on
+                 ));
+      end
+    end
+    tb_note($sformatf(
+            "round %0d: group beat %0d failed in context %0d, other commands ran in contexts%s",
+            round,
+            error_beat,
+            failed_on,
+            contexts
+            ));
+
+    // Every address of both groups of each pair
+    foreach (pairs[index]) begin
+      update_sweep(vrf, pairs[index]);
+      update_sweep(vrf, pairs[index] + 32'h100);
+    end
+    update_drain();
+
+    // Recovery
+    if (fail_delete) begin
+      // Beat error_beat was never written, so the delete sent again still changes entries
+      update_allow_next(code_bit(ST_OK));
+      update_delete(vrf, prefix, 22);
+    end else begin
+      update_add(vrf, prefix, 22, next_hop);
+    end
+    u_host.wait_commands();
+    update_avoid.delete();
+    update_sweep(vrf, prefix);
+    for (int quarter = 1; quarter < 4; quarter++) update_sweep(vrf, prefix + 32'(quarter << 8), 3);
+    update_drain();
+  endtask
+
+  task automatic test_update_visit_error();
+    logic [3:0] vrf;
+    update_start();
+    vrf = update_vrf(7);
+    update_visit_pairs = 0;
+    foreach (update_visit_failed[context_index]) update_visit_failed[context_index] = 0;
+    update_add(vrf, ip(10, 70, 0, 0), 16);
+    update_add(vrf, ip(10, 80, 0, 0), 16);
+    u_host.wait_commands();
+    update_region(vrf, ip(10, 70, 0, 0), 18);
+    update_region(vrf, ip(10, 80, 0, 0), 18);
+    update_region(vrf, ip(10, 90, 0, 0), 18);
+    update_traffic_on = 1;
+
+    // One command at a time, so every command runs in context 0
+    update_visit_round(vrf, 0, 0, 0, 0, 1, 0, 0);
+    update_visit_round(vrf, 1, 9, 0, 0, 1, 0, 0);
+    update_visit_round(vrf, 2, 13, 0, 0, 1, 0, 1);
+    update_visit_round(vrf, 3, 20, 0, 0, 1, 1, 0);
+    update_visit_round(vrf, 4, 31, 0, 0, 1, 0, 0);
+
+    // Four commands back to back, the failing one in each place
+    update_visit_round(vrf, 5, 20, 0, 3, 4, 0, 0);
+    update_visit_round(vrf, 6, 0, 1, 2, 4, 0, 0);
+    update_visit_round(vrf, 7, 13, 2, 1, 4, 1, 0);
+    update_visit_round(vrf, 8, 31, 3, 0, 4, 0, 1);
+    foreach (update_visit_failed[context_index]) begin
+      if (update_visit_failed[context_index] == 0) begin
+        tb_error($sformatf("no command failed in context %0d", context_index));
+      end
+    end
+    update_finish();
+  endtask
+
+  // ==========================================================================
   // Reset with commands in flight
   // ==========================================================================
   bit update_command_stream_on;
@@ -3180,6 +3364,7 @@
       "update_id_exhaustion": test_update_id_exhaustion();
       "update_failed_delete": test_update_failed_delete();
       "update_access_errors": test_update_access_errors();
+      "update_visit_error": test_update_visit_error();
       "update_reset": test_update_reset();
       "update_random": test_update_random(1_500);
       "update_fifo_full": test_update_fifo_full();
