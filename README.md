@@ -42,7 +42,7 @@ make ci
 ```
 
 It took 26 minutes for the three blocks on an 8-core machine in its last
-timed run (.ci/run from a clean clone, 385 tests, with nothing else
+timed run (.ci/run from a clean clone, 387 tests, with nothing else
 running); it has not been timed on fewer cores. It runs these targets, each of which fails the run when a check of
 any block fails or cannot run. Each target runs the target of the same name of every
 block (`make lint-lpm`, `make test-lpm` and so on run one block alone).
